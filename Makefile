@@ -1,0 +1,100 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Pinios-TDEC
+# =============================================================================
+
+BUILD     ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+JOBS      ?= $(shell nproc)
+
+# Yosys abc can hang with a long TMPDIR
+export TMPDIR := /tmp
+
+DEFAULT_F := rtl/ptd_default.f
+MINIMAL_F := rtl/ptd_minimal.f
+CHECK_F   := rtl/ptd_chk.f
+MINIMAL_G := -GENCODER_EN=0 -GHARQ_EN=0 -GTABLE_EN=0 -GSOFT_OUT_EN=0
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/ptd_lint.vlt --top-module ptd_top
+
+# Common Verilator options of every simulation build
+VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
+              --x-initial unique --x-assign unique -CFLAGS -O1
+VSIM_RUN   := +verilator+rand+reset+2
+
+.PHONY: all ci lint lint-default lint-minimal test elab elab-default elab-minimal \
+        test-ram test-regs mutants mutants-draw accuracy synth clean
+
+all: ci
+
+ci: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+lint: lint-default lint-minimal
+
+lint-default:
+	$(VERILATOR_LINT) -f $(DEFAULT_F) -f $(CHECK_F)
+	$(SLANG) -q --top ptd_top -f $(DEFAULT_F) -f $(CHECK_F)
+
+lint-minimal:
+	$(VERILATOR_LINT) $(MINIMAL_G) -f $(MINIMAL_F) -f $(CHECK_F)
+	$(SLANG) -q --top ptd_top $(MINIMAL_G) -f $(MINIMAL_F) -f $(CHECK_F)
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+elab: elab-default elab-minimal
+
+elab-default:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/default.log -c syn/elab.tcl -- $(DEFAULT_F) ""
+
+elab-minimal:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/minimal.log -c syn/elab.tcl -- $(MINIMAL_F) "$(MINIMAL_G)"
+
+# =============================================================================
+# Tests
+# =============================================================================
+# Every target in TESTS runs; a failure of one listed in dv/tests/known_fail.txt
+# is reported as XFAIL and does not fail the run
+TESTS := test-regs test-ram test-siso test-dma
+
+include dv/unit/siso/siso.mk
+include dv/unit/dma/dma.mk
+
+test:
+	@mkdir -p $(BUILD)
+	@scripts/run_tests.sh $(BUILD)/test_summary.txt $(TESTS)
+
+test-regs:
+	mkdir -p $(BUILD)/regs
+	cc -O1 -Wall -Werror -Isw -o $(BUILD)/regs/dump_c dv/unit/regs/ptd_regs_dump.c
+	$(BUILD)/regs/dump_c > $(BUILD)/regs/header.txt
+	$(VERILATOR) --binary -Wno-fatal -Mdir $(BUILD)/regs/obj --top-module ptd_regs_dump \
+	  rtl/ptd_pkg.sv dv/unit/regs/ptd_regs_dump.sv > $(BUILD)/regs/build.log
+	$(BUILD)/regs/obj/Vptd_regs_dump | grep '^PTD_' > $(BUILD)/regs/package.txt
+	test -s $(BUILD)/regs/header.txt
+	diff $(BUILD)/regs/header.txt $(BUILD)/regs/package.txt
+	@echo "PASS regs"
+
+test-ram:
+	mkdir -p $(BUILD)/ram
+	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/ram/obj --top-module ptd_ram_tb \
+	  rtl/ptd_ram_sp.sv rtl/ptd_ram_1r1w.sv rtl/asap7/ptd_ram_sp_asap7.sv \
+	  rtl/asap7/ptd_ram_1r1w_asap7.sv syn/models/*.v dv/unit/ram/ptd_ram_tb.sv > $(BUILD)/ram/build.log
+	$(BUILD)/ram/obj/Vptd_ram_tb $(VSIM_RUN) | tee $(BUILD)/ram/run.log
+	grep -q '^PASS ram' $(BUILD)/ram/run.log
+
+# =============================================================================
+# Outside CI
+# =============================================================================
+synth:
+	$(MAKE) -C syn synth
+
+clean:
+	rm -rf $(BUILD)

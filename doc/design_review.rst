@@ -1,0 +1,172 @@
+.. =============================================================================
+.. design_review.rst : faults found in the plan and their fixes
+.. =============================================================================
+
+#########################
+Pinios-TDEC Design Review
+#########################
+
+1. Scope
+========
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported only faults that they could show with a failing case. A second
+reading of the plan against the requirements added the cases of section 3.
+Each fault changed the architecture as stated below, and the table names the
+test or run that covers it. Where that test does not exist or does not pass
+yet, the entry says so.
+
+2. First review
+===============
+
+The faults of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 26 32
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Channel store on the extrinsic map (one step per row). At K = 6,144 and
+       M = 8 the 32 positions of one de-rate-matcher cycle fall in 16 rows of
+       two sub-banks, so a rate-1/3 load takes about 6,144 cycles against a
+       5,008-cycle decode.
+     - High
+     - The channel store has its own map: rows of 32 steps of one field, banked
+       by window group, written whole by a row assembler. Each engine reads one
+       row per field every 16 cycles.
+     - ``make test-derm`` measures the first pass at K = 6,144, rate 1/3; the
+       top-level throughput run.
+   * - R2
+     - A boundary store of 24 entries per engine aliases at K = 3,080 with
+       automatic M (25 sub-windows per window), K = 6,136 with M = 4 (48) and
+       K = 6,144 with M = 1 (192).
+     - High
+     - The eight engines' stores form one pool. Window w uses the stores of
+       engines w·8/M to (w+1)·8/M - 1 by sub-window index.
+     - Top-level bit-exact runs ``k3080_mauto``, ``k6136_m4`` and ``k6144_m1``.
+   * - R3
+     - At K = 6,144, M = 8, half-iteration 2, engine w+1 overwrites the
+       window-edge backward metric in cycles 16 to 31 and engine w reads it near
+       cycle 384, getting the current value instead of the previous one.
+     - Medium
+     - The window-edge entries are kept in two copies that alternate by
+       iteration.
+     - Top-level bit-exact runs with several windows and at least three
+       iterations.
+   * - R4
+     - Job n (memory 3, polynomials 13/15) finishes its last sub-window while
+       job n+1 (memory 2, 7/5) starts with one set of labels, tail metrics and
+       geometry, so one job decodes on the wrong trellis.
+     - High
+     - The next job starts after the previous job's last write. Its
+       configuration is prepared in a shadow copy during its load stage.
+     - Top-level run ``backtoback``.
+   * - R5
+     - SLVERR or DECERR on a completion-record write: only that record could
+       deliver the error. Retrying loops forever, skipping leaves a stale phase
+       bit.
+     - High
+     - Sticky CPL_ERR register with ring index and response, interrupt at once,
+       completion holds until software clears the error, then the record is
+       written again.
+     - Top-level run ``cpl_write_err``.
+   * - R6
+     - Job n (K = 40, HARQ combine) reserves output set 0 and then fails its HARQ
+       write-back. Its stages are skipped, the set is never read out, and job
+       n+1 stalls at half-iteration 0.
+     - High
+     - Every resource a job holds is released when it leaves the pipeline for
+       any reason.
+     - Top-level run ``dma_err_harq_wb``.
+   * - R7
+     - Job A stores HARQ buffer B and leaves the load stage with write bursts
+       unacknowledged. Job B combines on the same buffer and reads old bytes on
+       another AXI ID.
+     - High
+     - The load stage ends only after the last HARQ write response.
+     - Top-level run ``harq_store_combine`` with reordering across IDs.
+   * - R8
+     - HARQ combine with SLVERR on input burst 10 of 19 (or BAD_TABLE): the
+       lower part of the HARQ buffer is combined and the rest is not.
+     - Medium
+     - Write-back happens only after every read and the table check succeeded,
+       from the store. A write-back error leaves the buffer undefined, and the
+       record says so (HARQ_STATE).
+     - Top-level run ``dma_err_input``.
+   * - R9
+     - QPP start values by repeated addition: reaching pi(7S) at K = 6,144
+       takes 2,688 additions, about 1,900 cycles exposed on the first job.
+     - High
+     - Stride-S recursion with a few serial modular products, under 100 cycles.
+     - ``make test-agu`` checks the start values over every legal K and M and
+       their cycle count.
+   * - R10
+     - The modulo bound covered state metrics (375) but the radix-4 compare sees
+       metric plus two-step branch metric, up to 625.
+     - Medium
+     - Ls + La is saturated to 7 bits before the branch metrics, so the metric
+       spread is at most 282 and the candidate spread at most 470. The
+       candidate spread is asserted.
+     - Bound checker in every SISO test; ``make test-siso`` runs saturated
+       inputs on feedback 0x9 with feedforward 0xB and on 0xD with 0xB.
+
+3. Second reading
+=================
+
+The cases of the second reading are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 26 32
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - With a block-start low value of -282, memory 3, feedback 1+D+D^3,
+       feedforward 1+D^3, an all-zero codeword and saturated inputs, a state
+       reachable only from illegal start states trails by 532 in the third
+       radix-4 step, beyond the modulo compare's range.
+     - High
+     - The block-start low value is -256 (interface specification, section
+       9.5), which bounds the worst candidate difference at 506.
+     - ``make test-siso`` runs this case with the spread checker.
+   * - C2
+     - Count and timer interrupt causes read as sticky events: software that
+       writes the consumer index and is preempted before clearing the status
+       bits clears the notice of four newer records and sleeps with them unread.
+     - High
+     - The causes are levels over unacknowledged records, and clearing a status
+       bit while its condition holds leaves it set (interface specification,
+       section 6).
+     - Top-level directed interrupt test of this sequence.
+   * - C3
+     - Encode jobs run one at a time through one circular buffer. At K = 6,144
+       and E = 18,444 rate matching alone needs 1,153 cycles, and with 200
+       cycles of memory latency in series the encoder reaches about 7.8 bits
+       per cycle against the required 16. When 16 does not divide K the encoder
+       runs at 8 steps per cycle.
+     - High
+     - Encode jobs are pipelined with prefetched descriptors and inputs and a
+       double-buffered circular buffer, and the input bits are kept in two
+       copies of eight lanes each so every K runs at 16 steps per cycle.
+     - Not built yet. The encoder throughput run is in the test plan.
+   * - C4
+     - After a DMA error a HARQ buffer can be unchanged (input read failed) or
+       already updated (hard-decision write failed), and the record did not
+       tell them apart, so resubmitting with combine can add a transmission
+       twice.
+     - High
+     - The completion record carries HARQ_STATE (unchanged, updated,
+       undefined). An updated buffer is decoded again by a combine job with
+       zero input LLRs.
+     - Top-level runs ``dma_err_input`` and ``dma_err_harq_wb`` check the
+       field.

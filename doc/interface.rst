@@ -1,0 +1,706 @@
+.. =============================================================================
+.. interface.rst : Pinios-TDEC interface specification
+.. =============================================================================
+
+###################################
+Pinios-TDEC Interface Specification
+###################################
+
+1. Design
+=========
+
+Pinios-TDEC decodes and encodes parallel-concatenated convolutional codes
+with QPP or table interleaving, for block sizes K from 40 to 6,144 bits. The
+block runs from one clock, ``clk``, and one synchronous active-low reset,
+``rst_n``. Software places 128-byte job descriptors in two rings in system
+memory (ring 0 for decode jobs, ring 1 for encode jobs) and writes a producer
+index. The block fetches each descriptor, checks every field, moves the data
+with its own AXI4 manager, decodes or encodes, writes the results and a
+32-byte completion record, and raises a coalesced interrupt.
+
+This document specifies what is seen at the ports, in the registers and in
+memory. It is complete enough to build a bit-exact model of every output.
+Memory is little endian throughout. Bit numbering in a field is LSB first.
+
+2. Ports and reset
+==================
+
+2.1 Ports
+---------
+
+The ports are listed below. AXI signals follow the AMBA AXI4 and AXI4-Lite
+protocols. The address width ``ADDR_W`` is 48.
+
+===================  =====  ====  ==============================================
+Port group           Dir    Bits  Description
+===================  =====  ====  ==============================================
+``clk``              in     1     Clock, rising edge
+``rst_n``            in     1     Synchronous reset, active low
+``s_axil_aw*``       in/out       AXI4-Lite write address (``awaddr`` 12 bits)
+``s_axil_w*``        in/out       AXI4-Lite write data (32 bits, 4 strobes)
+``s_axil_b*``        in/out       AXI4-Lite write response
+``s_axil_ar*``       in/out       AXI4-Lite read address (``araddr`` 12 bits)
+``s_axil_r*``        in/out       AXI4-Lite read data
+``m_axi_aw*``        out/in       AXI4 write address (id 4, addr 48, len 8)
+``m_axi_w*``         out/in       AXI4 write data (256 bits, 32 strobes)
+``m_axi_b*``         in/out       AXI4 write response
+``m_axi_ar*``        out/in       AXI4 read address (id 4, addr 48, len 8)
+``m_axi_r*``         in/out       AXI4 read data (256 bits)
+``irq``              out    1     Interrupt, level, active high
+===================  =====  ====  ==============================================
+
+2.2 Reset
+---------
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low, no
+AXI4-Lite ready or valid output is asserted, no AXI4 valid output is asserted
+and ``irq`` is low, so no port accepts a transfer while the logic behind it is
+in reset. Every register takes its reset value and every job, queue entry and
+pending transfer is dropped. RAM contents are not reset, and nothing reads
+them before writing them.
+
+The first cycle with ``rst_n`` high is a normal cycle. An AXI4-Lite access
+presented in it is accepted as at any later time.
+
+A reset in the middle of traffic abandons outstanding AXI4 transactions. The
+system must reset the block together with its AXI4 peers, because responses to
+abandoned transactions would otherwise arrive at a manager that no longer
+expects them. Rings, buffers and the completion ring in memory keep whatever
+was written before the reset.
+
+2.3 AXI4-Lite subordinate
+-------------------------
+
+The subordinate accepts one read and one write at a time. Write address and
+write data can arrive in either order or together. Byte strobes are honoured
+on every register. Accesses to an offset that is not in the register map
+return SLVERR, and reads of such offsets return zero. Writes to read-only
+registers or fields are ignored and return OKAY. ``awprot`` and ``arprot`` are
+ignored. Reads have no side effects.
+
+2.4 AXI4 manager
+----------------
+
+The manager issues INCR bursts of 32-byte beats (``size`` 5) with at most 32
+beats, and no burst crosses a 4 KiB boundary. At most 8 read and 8 write
+bursts are outstanding. ``cache`` is 0011 and ``prot`` is 000. Buffers can
+start at any byte address and have any byte length, so the first and last
+beats of a write can carry partial strobes. Bytes outside a buffer are never
+written. Reads can fetch whole beats that extend past a buffer.
+
+Each client of the manager has its own ID, listed in the table below.
+Responses must return in order within one ID and can be reordered across IDs.
+
+===  =================================  ================================
+ID   Read client                        Write client
+===  =================================  ================================
+0    Descriptor fetch                   HARQ write-back
+1    Input LLRs                         Hard decisions
+2    HARQ read                          Soft output
+3    Interleaver table                  Completion records
+4    Encoder input                      Encoder output
+===  =================================  ================================
+
+3. Registers
+============
+
+3.1 Register map
+----------------
+
+The registers are listed below. Offsets are in bytes and every register is 32
+bits. Access types are RO (read only), RW (read and write) and W1C (write 1 to
+clear).
+
+======  ===============  ======  ============  ===================================
+Offset  Name             Access  Reset         Description
+======  ===============  ======  ============  ===================================
+0x000   ID               RO      0x5054_4443   Block identifier
+0x004   VERSION          RO      0x0001_0000   Major (31:16) and minor (15:0)
+0x008   CAPABILITY       RO      build         Build options and geometry
+0x00C   STATUS           RO      0             Activity
+0x020   DEC_BASE_LO      RW      0             Decode ring base, bits 31:0
+0x024   DEC_BASE_HI      RW      0             Decode ring base, bits 47:32
+0x028   DEC_SIZE         RW      1             Decode ring size, log2 entries
+0x02C   DEC_CTRL         RW      0             Decode ring enable and status
+0x030   DEC_PROD         RW      0             Decode ring producer index
+0x034   DEC_CONS         RO      0             Decode ring consumer index
+0x040   ENC_BASE_LO      RW      0             Encode ring base, bits 31:0
+0x044   ENC_BASE_HI      RW      0             Encode ring base, bits 47:32
+0x048   ENC_SIZE         RW      1             Encode ring size, log2 entries
+0x04C   ENC_CTRL         RW      0             Encode ring enable and status
+0x050   ENC_PROD         RW      0             Encode ring producer index
+0x054   ENC_CONS         RO      0             Encode ring consumer index
+0x060   CPL_BASE_LO      RW      0             Completion ring base, bits 31:0
+0x064   CPL_BASE_HI      RW      0             Completion ring base, bits 47:32
+0x068   CPL_SIZE         RW      1             Completion ring size, log2 entries
+0x070   CPL_PROD         RO      0             Completion ring producer index
+0x074   CPL_CONS         RW      0             Completion ring consumer index
+0x080   IRQ_STATUS       W1C     0             Interrupt causes
+0x084   IRQ_MASK         RW      0             Interrupt enables
+0x088   COAL_COUNT       RW      1             Record count threshold
+0x08C   COAL_TIMEOUT     RW      0             Age threshold in cycles
+0x090   CPL_ERR          W1C     0             Completion-record write error
+0x094   CPL_ERR_INDEX    RO      0             Ring index of the failed record
+======  ===============  ======  ============  ===================================
+
+3.2 Fields
+----------
+
+The fields of each register are given below. Bits not listed read as zero
+and ignore writes.
+
+==============  ======  =========================================================
+Register        Bits    Field
+==============  ======  =========================================================
+CAPABILITY      0       ENCODER: encoder and rate matcher present
+CAPABILITY      1       HARQ: HARQ store and combine present
+CAPABILITY      2       TABLE: table-mode interleaving present
+CAPABILITY      3       SOFT_OUT: soft-output export present
+CAPABILITY      11:8    ENGINES: number of SISO engines (8)
+CAPABILITY      23:16   ADDR_W: address width (48)
+STATUS          0       BUSY: a job is held anywhere in the block
+x_BASE_LO       31:0    Base address bits 31:0. Bits 6:0 of a descriptor ring
+                        base and bits 4:0 of the completion ring base read as
+                        zero.
+x_BASE_HI       15:0    Base address bits 47:32
+x_SIZE          3:0     log2 of the number of entries, 1 to 15. A write of
+                        another value is ignored.
+DEC/ENC_CTRL    0       ENABLE: fetch descriptors from this ring
+DEC/ENC_CTRL    8       BAD_DB (W1C): a producer index of the ring size or
+                        more was written
+x_PROD, x_CONS  15:0    Ring index, 0 to size - 1
+IRQ_STATUS      0       COUNT (W1C)
+IRQ_STATUS      1       TIMER (W1C)
+IRQ_STATUS      2       ERROR (W1C)
+IRQ_STATUS      3       CPL_WRITE (RO): copy of CPL_ERR.VALID
+IRQ_MASK        3:0     Enable of each IRQ_STATUS bit
+COAL_COUNT      15:0    Count threshold, 0 disables the count cause
+COAL_TIMEOUT    23:0    Age threshold in cycles, 0 disables the timer cause
+CPL_ERR         0       VALID (W1C): a completion-record write failed
+CPL_ERR         5:4     RESP: AXI response of the failed write
+CPL_ERR_INDEX   15:0    Completion ring index of the failed record
+==============  ======  =========================================================
+
+3.3 Configuration writes
+------------------------
+
+A write to the BASE or SIZE registers of a descriptor ring is ignored while
+that ring's ENABLE is set. A write to CPL_BASE or CPL_SIZE is ignored while
+either ENABLE is set or STATUS.BUSY is set. An accepted BASE or SIZE write
+sets the ring's producer and consumer indexes to zero. For the completion ring
+it also restarts the phase at 1.
+
+A write of a producer index equal to or above the ring size is ignored and
+sets BAD_DB. A producer index can be written while the ring is disabled, and
+fetching starts when ENABLE is set. Clearing ENABLE stops new fetches. Jobs
+already fetched complete normally. A CPL_CONS write of a value equal to or
+above the completion ring size is ignored.
+
+4. Rings
+========
+
+4.1 Descriptor rings
+--------------------
+
+Entry i of a descriptor ring is the 128 bytes at BASE + 128 i. The ring holds
+the descriptors from the consumer index up to, but not including, the
+producer index, modulo the size. The block fetches the descriptor at CONS
+whenever PROD differs from CONS, ENABLE is set and its fetch stage can take a
+job. CONS advances by one once the descriptor has been read, whether the read
+succeeded or not, and the slot can then be reused by software. Software keeps
+at most size - 1 descriptors in a ring, so the ring is empty when PROD equals
+CONS. When both rings have descriptors waiting, fetches alternate between
+them.
+
+4.2 Completion ring
+-------------------
+
+Record i of the completion ring is the 32 bytes at CPL_BASE + 32 i. The block
+writes a record only while (CPL_PROD + 1) mod size differs from CPL_CONS, so
+one entry always stays empty. CPL_PROD advances by one when the write response
+of the record returns OKAY. Every record carries a phase bit. Records of the
+first pass through the ring have phase 1, and the phase toggles each time
+CPL_PROD wraps to zero, so software can find new records by polling memory.
+
+A full completion ring stalls completion. Jobs back up behind it and fetching
+stops when the pipeline is full. Nothing is dropped, and the block resumes
+when software advances CPL_CONS.
+
+4.3 Ordering
+------------
+
+Jobs of one ring complete in descriptor order. Records of the two rings
+interleave in the order in which the jobs finish, and that order is free.
+
+Where two requests meet on one address or resource, the outcome is the one
+given in the table below.
+
+===============================================  ==========================================
+Case                                             Outcome
+===============================================  ==========================================
+Producer index written while a fetch is in       The new value is used for the next fetch
+progress                                         decision. No descriptor is skipped or
+                                                 fetched twice.
+Producer index rewritten with its current value  No effect
+CPL_CONS written while a record is written       The full check of a record uses CPL_CONS
+                                                 as it was when that record's write was
+                                                 started. The new value applies to the
+                                                 next record.
+IRQ_STATUS bit cleared while its condition       The bit stays set (section 6)
+holds
+Register read in the cycle a write takes         Either the old or the new value is
+effect                                           returned; the order is free.
+Two decode jobs on one HARQ buffer               The later job reads the data written back
+                                                 by the earlier job. The load stage of a
+                                                 job ends only after the last write
+                                                 response of its HARQ write-back.
+Two decode jobs with overlapping hard-decision   The later job's data is written after the
+or soft-output buffers                           earlier job's writes have completed, so the
+                                                 later job's bytes remain.
+A buffer read by one job and written by          The order is free and the data read is
+another, or any buffer shared by a decode        undefined.
+and an encode job
+===============================================  ==========================================
+
+5. Descriptors and records
+==========================
+
+5.1 Decode descriptor
+---------------------
+
+A decode descriptor is laid out as below. Reserved bits are ignored.
+
+======  =======  ==============  ===============================================
+Offset  Bits     Field           Description
+======  =======  ==============  ===============================================
+0x00    31:0     TAG             Copied to the completion record
+0x04    3:0      OP              1 = decode
+0x04    20:8     K               Block size
+0x04    27:24    WINDOWS         Window count M: 0 (automatic), 1, 2, 4 or 8
+0x04    29:28    MEMORY          Encoder memory m: 2 or 3
+0x04    31       ILV_MODE        0 = QPP, 1 = table
+0x08    3:0      POLY_FB         Feedback polynomial, bit i = tap of D^i
+0x08    7:4      POLY_FF         Feedforward polynomial, bit i = tap of D^i
+0x08    9:8      HARQ_MODE       0 = off, 1 = store, 2 = combine
+0x08    12       SOFT_OUT        Export a posteriori LLRs
+0x08    18:16    IN_SHIFT        Input shift, signed: +n left, -n right
+0x08    21:20    DEC_SHIFT       Decoder shift, right 0 to 3
+0x0C    12:0     F1              QPP coefficient f1
+0x0C    28:16    F2              QPP coefficient f2
+0x10    15:0     E               Number of received LLRs
+0x10    30:16    K0              Start offset in the circular buffer
+0x14    31:0     PUNCT_MASK      Parity mask, bit 1 = transmitted
+0x18    5:0      PUNCT_PERIOD    Mask period, 1 to 32
+0x18    13:8     HALF_LIMIT      Half-iteration limit, 1 to 32
+0x18    21:16    MIN_HALF        Half-iterations before an early stop
+0x18    23       STAB_EN         Enable the stability stop
+0x18    28:24    CRC_LEN         CRC length L, 0 (off) to 24
+0x1C    23:0     CRC_POLY        CRC polynomial, bit i = coefficient of x^i
+0x20    63:0     IN_ADDR         Received LLRs, E bytes
+0x28    63:0     HARQ_ADDR       HARQ buffer, Ncb bytes
+0x30    63:0     TABLE_ADDR      Interleaver table, 2K bytes
+0x38    63:0     OUT_ADDR        Hard decisions, K/8 bytes
+0x40    63:0     SOFT_ADDR       Soft output, K bytes
+0x60    7:0      SCALE[h]        Scale factor of half-iteration h, at
+                                 0x60 + h for h = 0 to 31, 0 to 16
+======  =======  ==============  ===============================================
+
+5.2 Encode descriptor
+---------------------
+
+An encode descriptor uses the same layout. OP is 2. The fields TAG, K, MEMORY,
+ILV_MODE, POLY_FB, POLY_FF, F1, F2, E, K0, PUNCT_MASK, PUNCT_PERIOD, IN_ADDR
+(K bits packed, K/8 bytes), TABLE_ADDR and OUT_ADDR (E bits packed) are used,
+and every other field is ignored.
+
+5.3 Completion record
+---------------------
+
+A completion record is laid out as below. Bytes 0x10 to 0x1B and every bit not
+listed are written as zero.
+
+======  =======  ==============  ===============================================
+Offset  Bits     Field           Description
+======  =======  ==============  ===============================================
+0x00    31:0     TAG             TAG of the descriptor, zero after a fetch error
+0x04    7:0      STATUS          Status code (section 5.4)
+0x04    15:8     DETAIL          Failing field or failing transfer
+0x04    16       RING            0 = decode ring, 1 = encode ring
+0x04    21:20    HARQ_STATE      0 = unchanged, 1 = updated, 2 = undefined
+0x08    15:0     INDEX           Descriptor ring index of the job
+0x0C    5:0      HALF_USED       Half-iterations of the output decisions
+0x0C    8        CRC_CHECKED     CRC_LEN was nonzero
+0x0C    9        CRC_PASS        The output decisions pass the CRC
+0x0C    13:12    STOP_REASON     0 = limit, 1 = CRC, 2 = stability
+0x0C    28:16    SIGN_FLIPS      Sign flips of the output half-iteration
+0x1C    31       PHASE           Phase of this pass through the ring
+======  =======  ==============  ===============================================
+
+The statistics at 0x0C are zero for encode jobs and for every job whose status
+is not OK.
+
+5.4 Status codes
+----------------
+
+The status codes are listed below.
+
+====  ===========  =============================================================
+Code  Name         Meaning and DETAIL
+====  ===========  =============================================================
+0     OK           The job completed. DETAIL is zero.
+1     BAD_FIELD    A field failed its check. DETAIL is the field code.
+2     UNSUPPORTED  The job needs a build option that is left out. DETAIL is the
+                   field code.
+3     BAD_TABLE    The interleaver table is not a permutation of 0 to K - 1.
+4     DMA_ERR      A transfer of the job returned SLVERR or DECERR. DETAIL bits
+                   3:0 give the transfer and bits 5:4 the response.
+5     FETCH_ERR    The descriptor could not be read. DETAIL as for DMA_ERR.
+====  ===========  =============================================================
+
+The transfer codes used in DETAIL are listed below.
+
+====  ========================
+Code  Transfer
+====  ========================
+0     Descriptor fetch
+1     Input LLR read
+2     HARQ read
+3     Table read
+4     Encoder input read
+8     HARQ write-back
+9     Hard-decision write
+10    Soft-output write
+11    Encoder output write
+====  ========================
+
+HARQ_STATE tells software what a failed job left in its HARQ buffer. It is 0
+when HARQ_MODE is off or the job ended before its write-back started, 1 when
+the write-back completed, and 2 when a write-back transfer failed, in which
+case the buffer contents are undefined. After a DMA_ERR with HARQ_STATE 1 the
+buffer already holds this transmission. To decode it again without adding the
+transmission twice, software submits a combine job whose E input LLRs are all
+zero.
+
+6. Interrupts
+=============
+
+The interrupt causes are levels over the records that software has not yet
+acknowledged. The pending count is P = (CPL_PROD - CPL_CONS) mod size. The
+conditions are:
+
+* COUNT holds when COAL_COUNT is nonzero and P >= COAL_COUNT.
+* TIMER holds when COAL_TIMEOUT is nonzero, P > 0 and the age counter has
+  reached COAL_TIMEOUT. The age counter is zero while P is zero and in the
+  cycle after a CPL_CONS write, and counts up by one in each cycle in which P
+  is nonzero, saturating at its maximum.
+* ERROR holds when a record with a status other than OK lies among the P
+  pending records.
+
+An IRQ_STATUS bit is set in every cycle in which its condition holds. Writing
+1 clears it only when its condition no longer holds. CPL_WRITE mirrors
+CPL_ERR.VALID. ``irq`` is asserted one cycle after any IRQ_STATUS bit is set
+together with its IRQ_MASK bit, and stays asserted as long as such a bit is
+set. Software acknowledges records by writing CPL_CONS and then writing 1 to
+the status bits it has handled. An error completion sets ERROR in the cycle
+after its record is written, so it interrupts at once.
+
+A completion-record write that returns SLVERR or DECERR sets CPL_ERR.VALID,
+CPL_ERR.RESP and CPL_ERR_INDEX and interrupts at once. Completion then holds
+without advancing CPL_PROD. When software writes 1 to CPL_ERR.VALID, the same
+record is written again.
+
+7. Parameter checks
+===================
+
+Every field is checked when the descriptor arrives, in the order of the table
+below. The first failing check gives the status and DETAIL of the job. A
+failing job is not loaded, decoded or encoded. It keeps its place in the
+order of its ring and completes with its status.
+
+====  ============  ===============================================  ==============
+Code  Field         Accepted values                                  Applies to
+====  ============  ===============================================  ==============
+1     OP            1 on the decode ring, 2 on the encode ring.      both
+                    UNSUPPORTED on the encode ring when ENCODER
+                    is left out.
+2     K             Multiple of 8, 40 to 6,144                       both
+3     WINDOWS       0, 1, 2, 4 or 8, and K/M even                    decode
+4     MEMORY        2 or 3                                           both
+5     POLY_FB       Bits 0 and m set, bits above m clear             both
+6     POLY_FF       Nonzero, bits above m clear                      both
+7     ILV_MODE      UNSUPPORTED for table mode when TABLE is left    both
+                    out
+8     QPP           In QPP mode: F1 < K, F2 < K, gcd(F1, K) = 1 and  both
+                    K divides F2^12
+9     E             20 K <= 19 E and E <= 5 K                        both
+10    K0            K0 < Ncb                                         both
+11    MASK          1 <= PUNCT_PERIOD <= 32 and PUNCT_MASK has a     both
+                    set bit below PUNCT_PERIOD
+12    HARQ_MODE     0, 1 or 2. UNSUPPORTED for 1 or 2 when HARQ is   decode
+                    left out.
+13    SOFT_OUT      UNSUPPORTED when set and SOFT_OUT is left out    decode
+14    IN_SHIFT      -3 to 3                                          decode
+15    HALF_LIMIT    1 to 32                                          decode
+16    MIN_HALF      0 to HALF_LIMIT                                  decode
+17    CRC           CRC_LEN <= 24, CRC_LEN < K and CRC_POLY has no   decode
+                    set bit at or above CRC_LEN
+18    SCALE         Every one of the 32 bytes is 0 to 16             decode
+19    ADDR          Bits 63:48 clear in every address the job uses   both
+====  ============  ===============================================  ==============
+
+With WINDOWS = 0 the window count is 8 when 16 divides K and 4 otherwise. The
+QPP test is exact because K <= 6,144 has no prime power above 2^12. An
+address is used when the job reads or writes its buffer: IN_ADDR and OUT_ADDR
+always, HARQ_ADDR when HARQ_MODE is not off, TABLE_ADDR in table mode and
+SOFT_ADDR when SOFT_OUT is set.
+
+8. Data formats
+===============
+
+8.1 LLRs
+--------
+
+LLRs are two's complement, and a positive value means bit 0. Saturation is
+symmetric: an 8-bit value is limited to -127 to 127, a 6-bit value to -31 to
+31 and a 7-bit value to -63 to 63. In this document sat_n(x) limits x to
+the n-bit range and x >> r is an arithmetic shift that rounds toward minus
+infinity.
+
+8.2 Circular buffer
+-------------------
+
+The circular buffer of a code block has Ncb = 3K + 4m positions. Position q
+holds the bit given in the table below, where c is the information bit, z and
+z' the parity of encoder 1 and encoder 2, and x, x' the tail systematic bits of
+the two encoders (section 10.1).
+
+=======================  ===========================================
+Positions                Contents
+=======================  ===========================================
+k, 0 <= k < K            c(k)
+K + i, 0 <= i < m        x(i), tail systematic of encoder 1
+K + m + i, 0 <= i < m    x'(i), tail systematic of encoder 2
+K + 2m + 2k              z(k), 0 <= k < K
+K + 2m + 2k + 1          z'(k), 0 <= k < K
+3K + 2m + 2i             z(K + i), tail parity of encoder 1
+3K + 2m + 2i + 1         z'(K + i), tail parity of encoder 2
+=======================  ===========================================
+
+8.3 Puncturing and repetition
+-----------------------------
+
+Position q is transmitted when q < K + 2m, or when bit (q - K - 2m) mod
+PUNCT_PERIOD of PUNCT_MASK is set. The transmitted sequence starts at
+position K0, visits positions in increasing order, wraps from Ncb - 1 to 0,
+skips positions that are not transmitted, and ends after E positions. When E
+exceeds the number of transmitted positions, positions are visited again, as
+many times as needed. Received value e (0 <= e < E) belongs to the e-th
+visited position.
+
+8.4 Input shift and combining
+-----------------------------
+
+Received LLRs are E signed bytes at IN_ADDR. Value x is shifted first. With
+IN_SHIFT = s >= 0 the result is v = sat_8(x * 2^s). With s < 0 and r = -s
+the result is v = sat_8((x + 2^(r-1)) >> r). Note that x = -128 with s = 0
+gives -127.
+
+Each position q has an accumulator A(q). It starts at sat_8(H(q)), the old
+HARQ byte at HARQ_ADDR + q, when HARQ_MODE is combine, and at 0 otherwise.
+The received values are added in transmission order, A(q) = sat_8(A(q) + v),
+so a position that is not received keeps its start value. With HARQ_MODE
+store or combine, every one of the Ncb bytes A(q) is written to HARQ_ADDR + q
+after every read of the job (and, in table mode, the table check) has
+succeeded. A job that fails before then leaves the HARQ buffer unchanged.
+
+8.5 Decoder input
+-----------------
+
+The decoder input at position q is d(q) = sat_6(A(q)) when DEC_SHIFT is 0 and
+d(q) = sat_6((A(q) + 2^(t-1)) >> t) for DEC_SHIFT = t > 0. The decoder takes
+these values from the circular buffer:
+
+* Ls(k) = d(k), the systematic LLR of bit k;
+* Lp1(k) = d(K + 2m + 2k) and Lp2(k) = d(K + 2m + 2k + 1), the parity LLRs
+  of step k of constituents 1 and 2;
+* Lt1(i) = d(K + i) and Lt2(i) = d(K + m + i), the tail systematic LLRs;
+* Lq1(i) = d(3K + 2m + 2i) and Lq2(i) = d(3K + 2m + 2i + 1), the tail parity
+  LLRs.
+
+8.6 Interleaver table
+---------------------
+
+In table mode the table is K entries of 16 bits at TABLE_ADDR, entry j
+holding pi(j). A table with an entry of K or more, or with a repeated entry,
+fails the job with BAD_TABLE. In QPP mode pi(j) = (F1 j + F2 j^2) mod K.
+
+8.7 Outputs
+-----------
+
+Hard decisions are K/8 bytes at OUT_ADDR, decision k in bit k mod 8 of byte
+k/8. Soft output is K signed bytes at SOFT_ADDR, byte k holding
+sat_8(Lapp(k)) of the output half-iteration. Encoder input is K/8 bytes at
+IN_ADDR packed the same way as hard decisions. Encoder output is ceil(E/8)
+bytes at OUT_ADDR, transmitted bit e in bit e mod 8 of byte e/8, with the
+unused high bits of the last byte written as zero.
+
+9. Decoder
+==========
+
+The decoder computes max-log-MAP in exact integer arithmetic as defined in
+this section. The hardware uses 10-bit state metrics with modulo
+normalization. Its results equal the unbounded integer results defined here
+for every job that passes the checks.
+
+9.1 Trellis
+-----------
+
+The encoder state has three register bits r1, r2, r3 and is numbered
+s = r1 + 2 r2 + 4 r3. Memory-2 codes use the same eight states, with r3
+holding the delayed r2 and no tap on it. With f(i) the bits of POLY_FB and
+g(i) those of POLY_FF, input bit u in state s gives
+
+* a = u XOR f(1) r1 XOR f(2) r2 XOR f(3) r3,
+* parity p = g(0) a XOR g(1) r1 XOR g(2) r2 XOR g(3) r3,
+* next state s' = a + 2 r1 + 4 r2.
+
+Every state therefore has two successors and two predecessors.
+
+9.2 Branch metrics
+------------------
+
+For step k of a constituent, with systematic LLR Ls, a priori LLR La and
+parity LLR Lp, the combined input is Lsa = sat_7(Ls + La), and the branch
+with input u and parity p has the metric
+
+    gamma = (u = 0 ? Lsa : 0) + (p = 0 ? Lp : 0).
+
+9.3 Recursions and a posteriori LLR
+-----------------------------------
+
+The forward and backward recursions are
+
+    alpha(k+1, s') = max over branches s -> s' of alpha(k, s) + gamma(k, s, s')
+    beta(k, s)     = max over branches s -> s' of beta(k+1, s') + gamma(k, s, s')
+
+and the a posteriori LLR of step k is
+
+    Lapp(k) = max over branches with u = 0 of [alpha(k, s) + gamma(k) + beta(k+1, s')]
+            - max over branches with u = 1 of [alpha(k, s) + gamma(k) + beta(k+1, s')].
+
+Adding a constant to every element of an alpha or beta vector does not change
+any result, so start vectors are given up to such a constant.
+
+9.4 Windows and sub-windows
+---------------------------
+
+The K steps are split into M windows of S = K/M steps. Window w covers steps
+wS to (w+1)S - 1 and is cut into N = ceil(S/32) sub-windows. Sub-window n
+covers steps wS + 32n to wS + min(32(n+1), S) - 1. The forward recursion runs
+through the whole window. The backward recursion runs separately in each
+sub-window, from its last step down to its first.
+
+9.5 Start vectors
+-----------------
+
+A constituent runs once in every other half-iteration. Run r of a
+constituent is its (r+1)-th run in the job (half-iteration 2r for constituent
+1 and 2r + 1 for constituent 2). The start vectors of run r are:
+
+* forward, window 0: 0 for state 0 and -256 for every other state, in every
+  run;
+* forward, window w > 0: all zero in run 0, and in run r > 0 the vector
+  alpha(wS) that window w - 1 reached in run r - 1;
+* backward, end of sub-window n < N - 1 of any window: all zero in run 0, and
+  in run r > 0 the vector beta(wS + 32(n+1)) that sub-window n + 1 reached in
+  run r - 1;
+* backward, end of the last sub-window of window w < M - 1: all zero in run 0,
+  and in run r > 0 the vector beta((w+1)S) that the first sub-window of window
+  w + 1 reached in run r - 1;
+* backward, end of the last sub-window of window M - 1: beta(K) from the tail
+  (section 9.6), in every run.
+
+9.6 Tail
+--------
+
+Constituent c has tail LLRs Lt_c(i) and Lq_c(i) for i = 0 to m - 1. The tail
+recursion starts from beta(K + m, s) = 0 for the states with r1 = r2 = 0
+when m = 2, or for state 0 when m = 3, and -256 for every other state. The
+tail step from state s has input u = f(1) r1 XOR f(2) r2 XOR f(3) r3, so that
+a = 0, and parity p = g(1) r1 XOR g(2) r2 XOR g(3) r3. Then, for i = m - 1
+down to 0,
+
+    beta(K + i, s) = beta(K + i + 1, 2 r1 + 4 r2) + (u = 0 ? Lt_c(i) : 0) + (p = 0 ? Lq_c(i) : 0).
+
+9.7 Half-iterations
+-------------------
+
+Half-iteration h runs constituent 1 when h is even and constituent 2 when h
+is odd. Every address a from 0 to K - 1 holds an extrinsic value X(a), which
+is zero before half-iteration 0.
+
+Constituent 1 at step k uses address a = k, Ls(a), La = X(a) and Lp1(k).
+Constituent 2 at step j uses address a = pi(j), Ls(a), La = X(a) and Lp2(j).
+For each step the half-iteration computes Lapp and
+
+    Le = Lapp - Lsa,
+    X'(a) = sat_7((Le * SCALE[h] + 8) >> 4),
+    hd_h(a) = 1 when Lapp < 0, else 0.
+
+Every X(a) read in half-iteration h is the value written in half-iteration
+h - 1. The new values X'(a) replace X(a) for half-iteration h + 1.
+
+The sign flips of half-iteration h are the number of addresses with
+hd_h(a) different from hd_(h-1)(a). For h = 0 the comparison is with the
+channel decision, 1 when Ls(a) < 0.
+
+10. Iteration control and CRC
+=============================
+
+Half-iterations run from h = 0. After half-iteration h, the job stops with
+the decisions of h as output when one of the conditions below holds, tested
+in this order:
+
+#. STAB_EN is set, h + 1 >= MIN_HALF and the sign flips of h are zero
+   (stop reason 2);
+#. CRC_LEN is nonzero, h + 1 >= MIN_HALF and hd_h passes the CRC (stop
+   reason 1);
+#. h + 1 = HALF_LIMIT (stop reason 0).
+
+The record then gives HALF_USED = h + 1, CRC_CHECKED = (CRC_LEN > 0), CRC_PASS
+for the decisions of h (zero when CRC_LEN is zero) and the sign flips of h.
+
+The CRC of length L runs over the K decisions in natural order with an L-bit
+register that starts at zero. For each decision b, in order k = 0 to K - 1,
+the feedback is the register's bit L - 1 XOR b, the register shifts left by
+one, and when the feedback is 1 it is XORed with CRC_POLY. The decisions pass
+when the register is zero at the end. This is the usual check of a
+non-reflected CRC with no final inversion, whose last L bits are the CRC with
+its highest-order bit first.
+
+11. Encoder
+===========
+
+Each constituent encoder starts in state zero and runs the step of section
+9.1 with u = c(k) for encoder 1 and u = c(pi(k)) for encoder 2, k = 0 to
+K - 1, producing z(k) and z'(k). Each then runs m tail steps with
+u = f(1) r1 XOR f(2) r2 XOR f(3) r3, so that a = 0. Tail step i gives the tail
+systematic bit x(i) (or x'(i)) = u and the tail parity z(K + i) (or
+z'(K + i)) = p. The circular buffer of section 8.2 is then transmitted as
+section 8.3 describes.
+
+12. Errors and resources
+========================
+
+A DMA error on any transfer of a job ends the job with DMA_ERR. Bursts already
+issued are drained, no new burst is issued for the job, its remaining stages
+are skipped, and later jobs run normally. Hard-decision and soft-output
+buffers of such a job are undefined. A descriptor that cannot be read
+completes its ring index with FETCH_ERR. No error of a job stops the queue.
+
+Every resource a job holds (its channel-store half, the table RAM, its
+hard-decision set and its job slot) is released when the job leaves the
+pipeline for any reason.
+
+The completion record of a job is written after the write responses of all
+its data writes have returned.

@@ -1,0 +1,477 @@
+// =============================================================================
+// ptd_dma_tb.sv : DMA unit testbench top and test program
+// =============================================================================
+
+module ptd_dma_tb;
+  import ptd_pkg::*;
+  import ptd_dma_tb_pkg::*;
+
+  localparam u64 WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned PHASE_CYCLES = 1_000_000;
+  localparam int unsigned BULK_BYTES = 30_000;
+  localparam int unsigned MAX_BYTES = (1 << DMA_LEN_W) - 1;
+  localparam int unsigned FIXED_LATENCY = 200;
+  localparam real MIN_RATE = 0.95;
+  localparam int unsigned RESET_ACCEPT_CYCLES = 3;
+
+  logic                  clk;
+  logic                  rst_n;
+
+  // ===========================================================================
+  // DUT and models
+  // ===========================================================================
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [  AXI_ID_W-1:0] m_axi_awid;
+  logic [    ADDR_W-1:0] m_axi_awaddr;
+  logic [ AXI_LEN_W-1:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
+  logic [           3:0] m_axi_awcache;
+  logic [           2:0] m_axi_awprot;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [  AXI_ID_W-1:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [  AXI_ID_W-1:0] m_axi_arid;
+  logic [    ADDR_W-1:0] m_axi_araddr;
+  logic [ AXI_LEN_W-1:0] m_axi_arlen;
+  logic [           2:0] m_axi_arsize;
+  logic [           1:0] m_axi_arburst;
+  logic [           3:0] m_axi_arcache;
+  logic [           2:0] m_axi_arprot;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+  logic [  AXI_ID_W-1:0] m_axi_rid;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [           1:0] m_axi_rresp;
+  logic                  m_axi_rlast;
+
+  ptd_dma_rd_if rd[RD_CLIENTS] ();
+  ptd_dma_wr_if wr[WR_CLIENTS] ();
+
+  ptd_dma u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd           (rd),
+      .wr           (wr),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast)
+  );
+
+  ptd_dma_tb_mem u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast)
+  );
+
+  for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd
+    ptd_dma_tb_rd_client #(
+        .CLIENT(c)
+    ) u_client (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .port (rd[c].client)
+    );
+  end
+
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr
+    ptd_dma_tb_wr_client #(
+        .CLIENT(c)
+    ) u_client (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .port (wr[c].client)
+    );
+  end
+
+  // ===========================================================================
+  // Clock and watchdog
+  // ===========================================================================
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog expired after %0d cycles", cycle);
+      $fatal(1, "FAIL: watchdog");
+    end
+  end
+
+  // ===========================================================================
+  // Address allocation
+  // ===========================================================================
+  // Every job gets fresh bytes with a gap on each side, so jobs never share
+  // a beat and a write can be checked against its neighbours.
+  u64 rd_next[RD_CLIENTS];
+  u64 wr_next[WR_CLIENTS];
+
+  function automatic u64 fresh(bit write, int unsigned client, int unsigned len);
+    u64 addr;
+    addr = (write ? wr_next[client] : rd_next[client]) + u64'(pick(2 * BEAT_BYTES, 4096));
+    if (write) wr_next[client] = addr + u64'(len);
+    else rd_next[client] = addr + u64'(len);
+    return addr;
+  endfunction
+
+  function automatic u64 fresh_at(bit write, int unsigned client, int unsigned len,
+                                  int unsigned offset);
+    return beat_ceil(fresh(write, client, len + 2 * BEAT_BYTES)) + u64'(offset);
+  endfunction
+
+  // Start a little below a 4 KiB boundary
+  function automatic u64 fresh_page_end(bit write, int unsigned client, int unsigned len);
+    u64 base;
+    base = fresh(write, client, len + 8192);
+    return ((base + 4095) & ~u64'(4095)) + 4096 - u64'(pick(1, 200));
+  endfunction
+
+  function automatic int unsigned random_len();
+    int unsigned roll;
+    roll = pick(0, 99);
+    if (roll < 30) return pick(1, 64);
+    if (roll < 70) return pick(65, 1024);
+    if (roll < 90) return pick(1025, 4096);
+    return pick(4097, 12000);
+  endfunction
+
+  function automatic int unsigned random_ready();
+    int unsigned roll;
+    roll = pick(0, 3);
+    return (roll == 0) ? 30 : (roll == 1) ? 70 : 100;
+  endfunction
+
+  // ===========================================================================
+  // Job helpers
+  // ===========================================================================
+  function automatic void push_job(bit write, int unsigned client, u64 addr, int unsigned len,
+                                   int unsigned ready_pct);
+    if (write) wr_jobs[client].push_back(make_job(addr, len, ready_pct));
+    else rd_jobs[client].push_back(make_job(addr, len, ready_pct));
+  endfunction
+
+  // One or two error windows inside the span, the second with the other code
+  function automatic void push_error_job(bit write, int unsigned client, int unsigned len,
+                                         int unsigned ready_pct);
+    u64                addr;
+    u64                low;
+    int unsigned       beats;
+    int unsigned       first;
+    logic        [1:0] code;
+    addr  = fresh(write, client, len);
+    low   = beat_floor(addr);
+    beats = int'((beat_ceil(addr + u64'(len)) - low) / u64'(BEAT_BYTES));
+    first = pick(0, beats - 1);
+    code  = chance(50) ? RESP_SLVERR : RESP_DECERR;
+    add_window(low + u64'(first * BEAT_BYTES), pick(1, 2), code);
+    if (first + 4 < beats && chance(50)) begin
+      add_window(low + u64'(pick(first + 3, beats - 1) * BEAT_BYTES), 1,
+                 (code == RESP_SLVERR) ? RESP_DECERR : RESP_SLVERR);
+    end
+    push_job(write, client, addr, len, ready_pct);
+  endfunction
+
+  function automatic void push_random(int unsigned jobs, int unsigned error_pct);
+    for (int n = 0; n < jobs; n++) begin
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        int unsigned len;
+        len = random_len();
+        if (chance(error_pct)) push_error_job(1'b0, c, len, random_ready());
+        else push_job(1'b0, c, fresh(1'b0, c, len), len, random_ready());
+      end
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        int unsigned len;
+        len = random_len();
+        if (chance(error_pct)) push_error_job(1'b1, c, len, random_ready());
+        else push_job(1'b1, c, fresh(1'b1, c, len), len, random_ready());
+      end
+    end
+  endfunction
+
+  task automatic wait_idle(string phase);
+    int unsigned waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > PHASE_CYCLES) begin
+        $display("FAIL: watchdog in phase %s after %0d cycles", phase, waited);
+        for (int c = 0; c < RD_CLIENTS; c++) begin
+          $display("  read client %0d: active %0d, %0d jobs queued", c, rd_active[c],
+                   rd_jobs[c].size());
+        end
+        for (int c = 0; c < WR_CLIENTS; c++) begin
+          $display("  write client %0d: active %0d, %0d jobs queued", c, wr_active[c],
+                   wr_jobs[c].size());
+        end
+        $fatal(1, "FAIL: watchdog");
+      end
+    end while (!all_idle());
+    repeat (20) @(posedge clk);
+    $display("phase %-10s done at cycle %0d, %0d failures so far", phase, cycle, fails);
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+  task automatic run_directed();
+    int unsigned lens[6] = '{1, 31, 32, 33, 64, 95};
+    set_timing(1, 30, 80, 1'b1);
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      foreach (lens[i]) begin
+        push_job(1'b0, c, fresh_at(1'b0, c, lens[i], 0), lens[i], 100);
+        push_job(1'b0, c, fresh_at(1'b0, c, lens[i], 1), lens[i], 60);
+        push_job(1'b0, c, fresh_at(1'b0, c, lens[i], BEAT_BYTES - 1), lens[i], 100);
+        push_job(1'b0, c, fresh(1'b0, c, lens[i]), lens[i], 60);
+      end
+      push_job(1'b0, c, fresh_page_end(1'b0, c, 700), 700, 100);
+      push_error_job(1'b0, c, 33, 100);
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      foreach (lens[i]) begin
+        push_job(1'b1, c, fresh_at(1'b1, c, lens[i], 0), lens[i], 100);
+        push_job(1'b1, c, fresh_at(1'b1, c, lens[i], 1), lens[i], 60);
+        push_job(1'b1, c, fresh_at(1'b1, c, lens[i], BEAT_BYTES - 1), lens[i], 100);
+        push_job(1'b1, c, fresh(1'b1, c, lens[i]), lens[i], 60);
+      end
+      push_job(1'b1, c, fresh_page_end(1'b1, c, 700), 700, 100);
+      push_error_job(1'b1, c, 33, 100);
+    end
+    push_job(1'b0, RD_INPUT, fresh(1'b0, RD_INPUT, MAX_BYTES), MAX_BYTES, 100);
+    push_job(1'b1, WR_SOFT, fresh(1'b1, WR_SOFT, MAX_BYTES), MAX_BYTES, 100);
+    wait_idle("directed");
+  endtask
+
+  task automatic run_random(string phase, int unsigned latency, int unsigned ready_pct);
+    set_timing(1, latency, ready_pct, 1'b1);
+    push_random(40, 15);
+    wait_idle(phase);
+  endtask
+
+  task automatic run_bulk();
+    set_timing(5, 80, 85, 1'b1);
+    push_job(1'b0, RD_INPUT, fresh(1'b0, RD_INPUT, BULK_BYTES), BULK_BYTES, 100);
+    push_random(10, 10);
+    wait_idle("bulk");
+  endtask
+
+  // Read back bytes that earlier jobs wrote
+  task automatic run_readback();
+    set_timing(1, 60, 80, 1'b1);
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      for (int n = 0; n < 8 && written.size() != 0; n++) begin
+        range_t      range;
+        int unsigned skip;
+        int unsigned len;
+        range = written[pick(0, written.size()-1)];
+        skip  = pick(0, range.len - 1);
+        len   = pick(1, range.len - skip);
+        push_job(1'b0, c, range.addr + u64'(skip), len, random_ready());
+      end
+    end
+    wait_idle("readback");
+  endtask
+
+  // Reset with bursts in flight, then a request in the first cycle after it
+  task automatic run_reset(bit on_write);
+    int unsigned waited;
+    u64          released;
+    int unsigned rd_before[RD_CLIENTS];
+    int unsigned wr_before[WR_CLIENTS];
+
+    set_timing(20, 120, 70, 1'b1);
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      for (int n = 0; n < 3; n++) push_job(1'b0, c, fresh(1'b0, c, 6000), 6000, 80);
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      for (int n = 0; n < 3; n++) push_job(1'b1, c, fresh(1'b1, c, 6000), 6000, 80);
+    end
+    repeat (pick(100, 400)) @(posedge clk);
+
+    waited = 0;
+    while (waited < 5000 && !(on_write ? (m_axi_wvalid && !m_axi_wlast)
+                                       : (m_axi_rvalid && !m_axi_rlast))) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 5000) begin
+      fail($sformatf("reset round %0d found no burst in flight", on_write));
+    end
+
+    // Queue the first requests once reset is low, so the clients hold them
+    foreach (rd_jobs[c]) rd_jobs[c].delete();
+    foreach (wr_jobs[c]) wr_jobs[c].delete();
+    windows.delete();
+    $display("reset round %0d at cycle %0d with a%s burst in flight", on_write, cycle,
+             on_write ? " W" : "n R");
+    rst_n <= 1'b0;
+    @(posedge clk);
+    hold_in_reset = 1'b1;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      int unsigned len;
+      len = pick(1, 300);
+      push_job(1'b0, c, fresh(1'b0, c, len), len, 100);
+      rd_before[c] = rd_done[c];
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      int unsigned len;
+      len = pick(1, 300);
+      push_job(1'b1, c, fresh(1'b1, c, len), len, 100);
+      wr_before[c] = wr_done[c];
+    end
+    repeat (pick(2, 6)) @(posedge clk);
+    rst_n <= 1'b1;
+    released = cycle;
+    @(posedge clk);
+    hold_in_reset = 1'b0;
+    wait_idle(on_write ? "reset-w" : "reset-r");
+
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if (rd_done[c] != rd_before[c] + 1) begin
+        fail($sformatf("read client %0d: request after reset did not complete", c));
+      end else if (rd_accept_cycle[c] - released > u64'(RESET_ACCEPT_CYCLES)) begin
+        fail($sformatf(
+             "read client %0d: accepted %0d cycles after reset", c, rd_accept_cycle[c] - released));
+      end
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      if (wr_done[c] != wr_before[c] + 1) begin
+        fail($sformatf("write client %0d: request after reset did not complete", c));
+      end else if (wr_accept_cycle[c] - released > u64'(RESET_ACCEPT_CYCLES)) begin
+        fail($sformatf(
+             "write client %0d: accepted %0d cycles after reset", c, wr_accept_cycle[c] - released
+             ));
+      end
+    end
+
+    // Traffic after reset must be back to normal
+    set_timing(1, 40, 90, 1'b1);
+    push_random(3, 10);
+    wait_idle("post-reset");
+  endtask
+
+  task automatic run_throughput();
+    real rate;
+    u64  span;
+    set_timing(FIXED_LATENCY, FIXED_LATENCY, 100, 1'b0);
+    push_job(1'b0, RD_INPUT, fresh(1'b0, RD_INPUT, BULK_BYTES), BULK_BYTES, 100);
+    wait_idle("throughput");
+    span = rd_last_cycle[RD_INPUT] - rd_first_cycle[RD_INPUT] + 1;
+    rate = real'(rd_beats[RD_INPUT]) / real'(span);
+    $display("RD_INPUT throughput: %0d beats in %0d cycles = %0.3f beats per cycle",
+             rd_beats[RD_INPUT], span, rate);
+    $display(
+        "RD_INPUT from accept: first beat after %0d cycles, %0.3f beats per cycle overall",
+        rd_first_cycle[RD_INPUT] - rd_accept_cycle[RD_INPUT],
+        real'(rd_beats[RD_INPUT]) / real'(rd_last_cycle[RD_INPUT] - rd_accept_cycle[RD_INPUT]));
+    if (rate < MIN_RATE) begin
+      fail($sformatf("RD_INPUT throughput %0.3f is below %0.2f", rate, MIN_RATE));
+    end
+  endtask
+
+  // ===========================================================================
+  // Test program
+  // ===========================================================================
+  initial begin
+    string seed_name;
+    if (!$value$plusargs("seed=%s", seed_name)) begin
+      seed_name = "unnamed";
+    end
+    $display("ptd_dma unit test, seed %s", seed_name);
+
+    cycle = 0;
+    fails = 0;
+    hold_in_reset = 1'b0;
+    for (int c = 0; c < RD_CLIENTS; c++) rd_next[c] = (u64'(c) + 1) << 40 | u64'($urandom());
+    for (int c = 0; c < WR_CLIENTS; c++) wr_next[c] = (u64'(c) + 8) << 40 | u64'($urandom());
+    wr_next[WR_CLIENTS-1] = u64'(48'hFFF0_0000_0000) | u64'($urandom());
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    run_directed();
+    run_random("random", 40, 100);
+    run_random("slow", 150, 50);
+    run_bulk();
+    run_readback();
+    run_reset(1'b0);
+    run_reset(1'b1);
+    run_throughput();
+
+    $display(
+        "read jobs %0d (%0d ended in error, %0d bytes), write jobs %0d (%0d ended in error, %0d bytes)",
+        rd_done.sum(), rd_failed, rd_bytes, wr_done.sum(), wr_failed, wr_bytes);
+    if (fails == 0) begin
+      $display("PASS: ptd_dma seed %s, %0d cycles", seed_name, cycle);
+      $finish;
+    end else begin
+      $display("FAIL: ptd_dma seed %s, %0d failures", seed_name, fails);
+      $fatal(1, "FAIL");
+    end
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# =============================================================================
+# draw_mutants.sh : draw one-line RTL faults and append them to the table
+# =============================================================================
+# Usage: draw_mutants.sh SEED COUNT TEST FILE...
+# Lines are drawn with shuf from the given files; the first operator of the
+# fixed list that applies to a line gives its fault. Rows are appended to
+# dv/mutants/mutants.tsv and never rewritten.
+set -euo pipefail
+seed=$1
+count=$2
+test=$3
+shift 3
+table=dv/mutants/mutants.tsv
+
+# Fixed operator list: old pattern, new text
+operators=(
+  '==|!='
+  '!=|=='
+  '&&|||'
+  '|||&&'
+  ">=|>"
+  "<=|<"
+  "1'b1|1'b0"
+  "1'b0|1'b1"
+  ' + | - '
+  ' - | + '
+  '~|'
+  '!|'
+)
+
+[ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
+next=$(($(wc -l < "$table")))
+
+candidates=$(for f in "$@"; do
+  grep -n '' "$f" | grep -v '^[0-9]*:\s*//' | grep -v 'assert\|\$display\|\$error\|localparam\|parameter\|import\|typedef' \
+    | sed "s|^|$f:|"
+done | shuf --random-source=<(yes "$seed"))
+
+drawn=0
+while IFS= read -r entry && [ "$drawn" -lt "$count" ]; do
+  file=${entry%%:*}
+  rest=${entry#*:}
+  line=${rest%%:*}
+  text=${rest#*:}
+  for op in "${operators[@]}"; do
+    old=${op%%|*}
+    new=${op#*|}
+    # Skip nonblocking assignments for the relational operators
+    if [ "$old" = "<=" ] && [[ "$text" != *" <= "*"?"* ]] && [[ "$text" != *"("*" <= "* ]]; then
+      continue
+    fi
+    if [[ "$text" == *"$old"* ]]; then
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$old" "$new" "$test" >> "$table"
+      next=$((next + 1))
+      drawn=$((drawn + 1))
+      break
+    fi
+  done
+done <<< "$candidates"
+echo "drew $drawn rows into $table"
