@@ -62,14 +62,15 @@ elab-minimal:
 # =============================================================================
 # Every target in TESTS runs; a failure of one listed in dv/tests/known_fail.txt
 # is reported as XFAIL and does not fail the run
-TESTS := test-regs test-ram test-siso test-dma
+TESTS := test-regs test-ram test-siso test-dma test-derm
 
 include dv/unit/siso/siso.mk
 include dv/unit/dma/dma.mk
+include dv/unit/derm/derm.mk
 
 test:
 	@mkdir -p $(BUILD)
-	@scripts/run_tests.sh $(BUILD)/test_summary.txt $(TESTS)
+	@scripts/run_tests.sh $(BUILD)/test_summary.txt $(JOBS) $(TESTS)
 
 test-regs:
 	mkdir -p $(BUILD)/regs
