@@ -1,0 +1,213 @@
+// =============================================================================
+// ptd_siso_array_chk.sv : SISO array write and handshake rules
+// =============================================================================
+
+module ptd_siso_array_chk
+  import ptd_pkg::*;
+  import ptd_array_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Control
+    input logic                                 job_switch,
+    input logic                                 half_start,
+    input logic                                 abandon,
+    input logic                                 done,
+    input logic                                 array_idle,
+    input logic                                 array_run,
+    input logic                                 array_clear,
+    input logic [WIN_COUNT_W-1:0]               windows,
+    input k_t                                   steps,
+    input logic [ PAIR_CNT_W-1:0]               pairs,
+    input logic [ PAIR_CNT_W-1:0]               pairs_taken,
+    input logic                                 row_ok,
+    input logic [    ENGINES-1:0]               engine_busy,
+    input logic [    ENGINES-1:0]               pool_read,
+    input logic [    ENGINES-1:0][ENGINE_W-1:0] pool_read_bank,
+    input logic [    ENGINES-1:0]               pool_write,
+    input logic [    ENGINES-1:0][ENGINE_W-1:0] pool_write_bank,
+
+    // Extrinsic streams
+    input logic                               ext_rd_valid,
+    input logic                               ext_rd_ready,
+    input logic       [LANES-1:0][   K_W-1:0] ext_rd_addr,
+    input ext_entry_t [LANES-1:0]             ext_rd_entry,
+    input logic       [LANES-1:0]             ext_wr_valid,
+    input logic                               ext_wr_ready,
+    input logic                               ext_wr_idle,
+    input logic       [LANES-1:0][   K_W-1:0] ext_wr_addr,
+    input ext_entry_t [LANES-1:0]             ext_wr_entry,
+    input logic       [LANES-1:0][SOFT_W-1:0] ext_wr_soft
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Extrinsic address map of the running half-iteration
+  // ===========================================================================
+  localparam int unsigned COUNT_W = K_W + 1;
+
+  logic [  K_MAX-1:0] written;
+  logic [COUNT_W-1:0] write_count;
+  logic               abandoned;
+  logic               duplicate;
+  logic               out_of_range;
+  k_t                 block;
+
+  assign block = k_t'(32'(steps) * 32'(windows));
+
+  always_comb begin
+    duplicate    = 1'b0;
+    out_of_range = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (ext_wr_valid[lane] && ext_wr_ready) begin
+        if (ext_wr_addr[lane] >= block) out_of_range = 1'b1;
+        else if (written[ext_wr_addr[lane]]) duplicate = 1'b1;
+        for (int other = 0; other < lane; other++) begin
+          if (ext_wr_valid[other] && (ext_wr_addr[other] == ext_wr_addr[lane])) duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || half_start) begin
+      written     <= '0;
+      write_count <= '0;
+      abandoned   <= 1'b0;
+    end else begin
+      if (array_clear) abandoned <= 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ext_wr_valid[lane] && ext_wr_ready && (ext_wr_addr[lane] < block)) begin
+          written[ext_wr_addr[lane]] <= 1'b1;
+        end
+      end
+      if (ext_wr_ready) write_count <= write_count + COUNT_W'($countones(ext_wr_valid));
+    end
+  end
+
+  a_write_once :
+  assert property (!duplicate)
+  else $error("FAIL: extrinsic address written twice in one half-iteration");
+
+  a_write_range :
+  assert property (!out_of_range)
+  else $error("FAIL: extrinsic write beyond K");
+
+  a_write_all :
+  assert property (done && !abandoned |-> write_count == COUNT_W'(block))
+  else $error("FAIL: half-iteration wrote %0d addresses of %0d", write_count, block);
+
+  // ===========================================================================
+  // Half-iteration order
+  // ===========================================================================
+  a_start_after_writes :
+  assert property (half_start |-> array_idle && ext_wr_idle && (ext_wr_valid == '0) &&
+                   (engine_busy == '0))
+  else $error("FAIL: half-iteration started before the last write of the one before");
+
+  a_switch_idle :
+  assert property (job_switch |-> array_idle && !half_start)
+  else $error("FAIL: job switch while the array runs");
+
+  a_no_leftover_beat :
+  assert property (half_start |-> !ext_rd_valid)
+  else $error("FAIL: read beat left over from the previous half-iteration");
+
+  a_beats_consumed :
+  assert property (done && !abandoned |-> pairs_taken == pairs)
+  else $error("FAIL: half-iteration ended with %0d of %0d beats", pairs_taken, pairs);
+
+  a_row_before_beat :
+  assert property (array_run && ext_rd_valid && ext_rd_ready |-> row_ok)
+  else $error("FAIL: beat taken before its channel row arrived");
+
+  a_abandon_running :
+  assert property (abandon |-> !array_idle || done)
+  else $error("FAIL: abandon outside a half-iteration");
+
+  // Window groups are disjoint, so a boundary store port serves one engine
+  for (genvar b = 0; b < ENGINES; b++) begin : g_store
+    logic [ENGINES-1:0] readers;
+    logic [ENGINES-1:0] writers;
+
+    for (genvar w = 0; w < ENGINES; w++) begin : g_engine
+      assign readers[w] = pool_read[w] && (pool_read_bank[w] == ENGINE_W'(b));
+      assign writers[w] = pool_write[w] && (pool_write_bank[w] == ENGINE_W'(b));
+    end
+
+    a_pool_one_reader :
+    assert property ($onehot0(readers))
+    else $error("FAIL: engines %b read boundary store %0d together", readers, b);
+
+    a_pool_one_writer :
+    assert property ($onehot0(writers))
+    else $error("FAIL: engines %b write boundary store %0d together", writers, b);
+  end
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  a_rd_hold :
+  assert property (ext_rd_valid && !ext_rd_ready && !half_start && !job_switch |=>
+                   ext_rd_valid && $stable(
+      ext_rd_addr
+  ) && $stable(
+      ext_rd_entry
+  ))
+  else $error("FAIL: read beat changed before it was taken");
+
+  // An abandoned half-iteration withdraws the writes not yet taken
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_wr_hold :
+    assert property (ext_wr_valid[lane] && !ext_wr_ready && !abandon |=> ext_wr_valid[lane] && $stable(
+        ext_wr_addr[lane]
+    ) && $stable(
+        ext_wr_entry[lane]
+    ) && $stable(
+        ext_wr_soft[lane]
+    ))
+    else $error("FAIL: write lane %0d changed before it was taken", lane);
+  end
+
+  a_wr_running :
+  assert property ((ext_wr_valid != '0) |-> array_run)
+  else $error("FAIL: write outside a running half-iteration");
+
+endmodule
+
+bind ptd_siso_array ptd_siso_array_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_switch     (half.job_switch),
+    .half_start     (half.half_start),
+    .abandon        (ctl.abandon),
+    .done           (ctl.done),
+    .array_idle     (state == ARRAY_IDLE),
+    .array_run      (state == ARRAY_RUN),
+    .array_clear    (state == ARRAY_CLEAR),
+    .windows        (windows),
+    .steps          (steps),
+    .pairs          (pairs),
+    .pairs_taken    (pairs_taken),
+    .row_ok         (row_ok),
+    .engine_busy    (engine_busy),
+    .pool_read      (u_pool.read_pool),
+    .pool_read_bank (u_pool.read_bank),
+    .pool_write     (u_pool.write_pool),
+    .pool_write_bank(u_pool.write_bank),
+    .ext_rd_valid   (ext_rd.valid),
+    .ext_rd_ready   (ext_rd.ready),
+    .ext_rd_addr    (ext_rd.addr),
+    .ext_rd_entry   (ext_rd.entry),
+    .ext_wr_valid   (ext_wr.valid),
+    .ext_wr_ready   (ext_wr.ready),
+    .ext_wr_idle    (ext_wr.idle),
+    .ext_wr_addr    (ext_wr.addr),
+    .ext_wr_entry   (ext_wr.entry),
+    .ext_wr_soft    (ext_wr.soft_llr)
+);

@@ -1,0 +1,387 @@
+// =============================================================================
+// ptd_siso_array.sv : eight SISO engines with their shared stores
+// =============================================================================
+
+module ptd_siso_array
+  import ptd_pkg::*;
+  import ptd_array_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          ptd_half_if.unit      half,
+          ptd_siso_ctl_if.array ctl,
+          ptd_llr_rd_if.decode  llr,
+          ptd_ext_rd_if.dst     ext_rd,
+          ptd_ext_wr_if.src     ext_wr
+);
+
+  typedef enum logic [1:0] {
+    ARRAY_IDLE  = 2'd0,
+    ARRAY_RUN   = 2'd1,
+    ARRAY_CLEAR = 2'd2,
+    ARRAY_FLUSH = 2'd3
+  } array_state_e;
+
+  // ===========================================================================
+  // Active job
+  // ===========================================================================
+  logic    [WIN_COUNT_W-1:0] windows;
+  logic    [            1:0] memory;
+  logic    [     POLY_W-1:0] poly_fb;
+  logic    [     POLY_W-1:0] poly_ff;
+  logic    [            1:0] dec_shift;
+  logic                      ch_half;
+  k_t                        steps;
+  subwin_t                   subwins;
+  logic    [ PAIR_CNT_W-1:0] pairs;
+  logic    [    ENGINES-1:0] engine_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      windows       <= WIN_COUNT_W'(ENGINES);
+      memory        <= '0;
+      poly_fb       <= '0;
+      poly_ff       <= '0;
+      dec_shift     <= '0;
+      ch_half       <= 1'b0;
+      steps         <= '0;
+      subwins       <= '0;
+      pairs         <= '0;
+      engine_active <= '0;
+    end else if (half.job_switch) begin
+      for (int w = 0; w < ENGINES; w++) begin
+        engine_active[w] <= (w < 32'(ctl.windows));
+      end
+      ch_half   <= ctl.ch_half;
+      windows   <= ctl.windows;
+      memory    <= ctl.memory;
+      poly_fb   <= ctl.poly_fb;
+      poly_ff   <= ctl.poly_ff;
+      dec_shift <= ctl.dec_shift;
+      steps     <= ctl.steps;
+      subwins   <= ctl.subwins;
+      pairs     <= ctl.pairs;
+    end
+  end
+
+  assign llr.half         = ch_half;
+  assign llr.release_half = ctl.release_half;
+
+  // ===========================================================================
+  // Tail unit
+  // ===========================================================================
+  // The store presents the tail of llr.half, which moves at the switch, so the
+  // tail is sampled two cycles later
+  logic       [1:0] switch_delay;
+  logic             tail_valid;
+  state_vec_t [1:0] tail_beta;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      switch_delay <= '0;
+    end else begin
+      switch_delay <= {switch_delay[0], half.job_switch};
+    end
+  end
+
+  ptd_array_tail u_tail (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (switch_delay[1]),
+      .memory   (memory),
+      .fb_taps  (poly_fb[POLY_W-1:1]),
+      .ff_taps  (poly_ff[POLY_W-1:1]),
+      .dec_shift(dec_shift),
+      .tail     (llr.tail),
+      .valid    (tail_valid),
+      .beta     (tail_beta)
+  );
+
+  // ===========================================================================
+  // Engine signals
+  // ===========================================================================
+  logic         [   ENGINES-1:0]                  engine_rst_n;
+  logic         [   ENGINES-1:0]                  engine_start;
+  logic         [   ENGINES-1:0]                  engine_busy;
+  logic         [   ENGINES-1:0]                  engine_done;
+  state_vec_t   [   ENGINES-1:0]                  alpha0;
+  logic         [   ENGINES-1:0]                  bend_req;
+  subwin_t      [   ENGINES-1:0]                  bend_idx;
+  state_vec_t   [   ENGINES-1:0]                  bend_vec;
+  logic         [   ENGINES-1:0]                  bstart_valid;
+  subwin_t      [   ENGINES-1:0]                  bstart_idx;
+  state_vec_t   [   ENGINES-1:0]                  bstart_vec;
+  logic         [   ENGINES-1:0]                  aend_valid;
+  state_vec_t   [   ENGINES-1:0]                  aend_vec;
+  logic         [   ENGINES-1:0]                  out_valid;
+  logic         [   ENGINES-1:0][1:0][   K_W-1:0] out_addr;
+  ext_entry_t   [   ENGINES-1:0][1:0]             out_entry;
+  logic         [   ENGINES-1:0][1:0][SOFT_W-1:0] out_soft;
+  logic         [   ENGINES-1:0][1:0]             out_flip;
+  logic         [   ENGINES-1:0]                  out_pending;
+  logic         [   ENGINES-1:0]                  write_held;
+  logic         [   ENGINES-1:0]                  write_fire;
+  logic         [   ENGINES-1:0]                  strobe_ok;
+
+  // ===========================================================================
+  // Half-iteration state
+  // ===========================================================================
+  array_state_e                                   state;
+  array_state_e                                   state_next;
+  logic                                           constituent;
+  logic                                           first_half;
+  logic                                           first_run;
+  logic                                           edge_copy;
+  logic         [PAIR_CNT_W-1:0]                  pairs_taken;
+  logic                                           beats_done;
+  logic                                           need_beat;
+  logic                                           row_ok;
+  logic                                           hold_free;
+  logic                                           write_ok;
+  logic                                           engine_en;
+  logic                                           beat_fire;
+  logic                                           leave_row;
+  logic         [   ENGINES-1:0]                  done_seen;
+  logic                                           all_done;
+  logic                                           flush_aged;
+  logic         [           1:0]                  slot_ready;
+  logic                                           run_start;
+
+  assign run_start = half.half_start && (state == ARRAY_IDLE);
+  assign beats_done = (pairs_taken == pairs);
+  assign need_beat = (state == ARRAY_RUN) && !beats_done;
+  assign row_ok = slot_ready[pairs_taken[PAIR_IN_ROW_W]];
+  assign all_done = &(done_seen | ~engine_active |
+                      (engine_done & {ENGINES{engine_en && (state == ARRAY_RUN)}}));
+
+  // Every active engine takes its pair of the beat in the same cycle. An
+  // output pair written while a beat is missing is marked, so the engine can
+  // hold it without writing it twice and valid is never taken back.
+  assign hold_free = !need_beat || (ext_rd.valid && row_ok);
+  assign write_ok = ((out_pending & ~write_held) == '0) || ext_wr.ready;
+  assign engine_en = hold_free && write_ok;
+  assign ext_rd.ready = (state == ARRAY_RUN) && !beats_done && row_ok && write_ok;
+  assign beat_fire = ext_rd.valid && ext_rd.ready;
+  assign leave_row    = beat_fire && (state == ARRAY_RUN) &&
+                        ((pairs_taken[PAIR_IN_ROW_W-1:0] == '1) || (pairs_taken == pairs - 1'b1));
+
+  // ext_wr.idle is first looked at two cycles after the last write was
+  // accepted, when the write queue already holds it
+  assign ctl.done = (state == ARRAY_FLUSH) && flush_aged && ext_wr.idle;
+
+  always_comb begin
+    state_next = state;
+    unique case (state)
+      ARRAY_IDLE:  if (run_start) state_next = ARRAY_RUN;
+      ARRAY_RUN: begin
+        if (ctl.abandon) state_next = ARRAY_CLEAR;
+        else if (beats_done && all_done) state_next = ARRAY_FLUSH;
+      end
+      ARRAY_CLEAR: state_next = ARRAY_FLUSH;
+      ARRAY_FLUSH: if (ctl.done) state_next = ARRAY_IDLE;
+      default:     state_next = ARRAY_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state       <= ARRAY_IDLE;
+      pairs_taken <= '0;
+      done_seen   <= '0;
+      flush_aged  <= 1'b0;
+    end else begin
+      state      <= state_next;
+      flush_aged <= (state == ARRAY_FLUSH);
+      if (run_start) begin
+        pairs_taken <= '0;
+        done_seen   <= '0;
+      end else begin
+        if (beat_fire) pairs_taken <= pairs_taken + 1'b1;
+        for (int w = 0; w < ENGINES; w++) begin
+          if (engine_done[w] && engine_en && (state == ARRAY_RUN)) done_seen[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      constituent <= 1'b0;
+      first_half  <= 1'b1;
+      first_run   <= 1'b1;
+      edge_copy   <= 1'b0;
+    end else if (run_start) begin
+      constituent <= half.constituent;
+      first_half  <= (half.half_index == '0);
+      first_run   <= (half.half_index < HALF_W'(2));
+      edge_copy   <= half.half_index[1];
+    end
+  end
+
+  // Ready already in the cycle of done, so the next half-iteration can follow
+  assign ctl.ready = ((state == ARRAY_IDLE) || ctl.done) && tail_valid && (switch_delay == '0) &&
+                     !half.job_switch && (engine_busy == '0);
+
+  // ===========================================================================
+  // Channel rows
+  // ===========================================================================
+  logic               land;
+  logic               land_slot;
+  logic               land_parity;
+  logic [CHUNK_W-1:0] land_chunk;
+
+  ptd_array_fetch u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (run_start),
+      .stop       ((state == ARRAY_RUN) && (state_next != ARRAY_RUN)),
+      .first_half (first_half),
+      .constituent(constituent),
+      .windows    (windows),
+      .subwins    (subwins),
+      .leave      (leave_row),
+      .leave_slot (pairs_taken[PAIR_IN_ROW_W]),
+      .re         (llr.re),
+      .row        (llr.row),
+      .land       (land),
+      .land_slot  (land_slot),
+      .land_parity(land_parity),
+      .land_chunk (land_chunk),
+      .slot_ready (slot_ready)
+  );
+
+  // ===========================================================================
+  // Engines
+  // ===========================================================================
+  for (genvar w = 0; w < ENGINES; w++) begin : g_engine
+    llr_ch_t [1:0] row_ls;
+    llr_ch_t [1:0] row_lp;
+    llr_ch_t [1:0] in_ls;
+    ext_t    [1:0] in_la;
+    logic    [1:0] in_hd;
+
+    ptd_array_rowbuf u_rowbuf (
+        .clk        (clk),
+        .land       (land && engine_active[w]),
+        .land_slot  (land_slot),
+        .land_parity(land_parity),
+        .dec_shift  (dec_shift),
+        .land_data  (llr.data[bank_of(w, windows, land_chunk)]),
+        .read_slot  (pairs_taken[PAIR_IN_ROW_W]),
+        .read_pair  (pairs_taken[PAIR_IN_ROW_W-1:0]),
+        .ls         (row_ls),
+        .lp         (row_lp)
+    );
+
+    // Half-iteration 0 takes Ls from the channel, with La = 0 and the channel
+    // decision as the old hard decision
+    for (genvar i = 0; i < 2; i++) begin : g_step
+      ext_entry_t entry;
+      assign entry    = ext_rd.entry[2*w+i];
+      assign in_ls[i] = first_half ? row_ls[i] : entry.ls;
+      assign in_la[i] = first_half ? '0 : entry.ext;
+      assign in_hd[i] = first_half ? row_ls[i][LLR_CH_W-1] : entry.hd;
+    end
+
+    // An abandoned half-iteration clears the engines for one cycle. Its
+    // remaining beats are dropped by the interleaver at the next job switch.
+    assign engine_rst_n[w] = rst_n && (state != ARRAY_CLEAR);
+    assign engine_start[w] = need_beat && (pairs_taken == '0) && engine_active[w];
+    assign strobe_ok[w]    = engine_en && engine_active[w] && (state == ARRAY_RUN);
+
+    ptd_siso_engine #(
+        .SUBWIN_IDX_W(SUBWIN_CNT_W)
+    ) u_engine (
+        .clk         (clk),
+        .rst_n       (engine_rst_n[w]),
+        .cfg_poly_fb (poly_fb),
+        .cfg_poly_ff (poly_ff),
+        .cfg_steps   (steps),
+        .cfg_scale   (ctl.scale),
+        .en          (engine_en),
+        .start       (engine_start[w]),
+        .alpha0      (alpha0[w]),
+        .busy        (engine_busy[w]),
+        .done        (engine_done[w]),
+        .in_ls       (in_ls),
+        .in_la       (in_la),
+        .in_lp       (row_lp),
+        .in_addr     ({ext_rd.addr[2*w+1], ext_rd.addr[2*w]}),
+        .in_hd       (in_hd),
+        .bend_req    (bend_req[w]),
+        .bend_idx    (bend_idx[w]),
+        .bend_vec    (bend_vec[w]),
+        .bstart_valid(bstart_valid[w]),
+        .bstart_idx  (bstart_idx[w]),
+        .bstart_vec  (bstart_vec[w]),
+        .aend_valid  (aend_valid[w]),
+        .aend_vec    (aend_vec[w]),
+        .out_valid   (out_valid[w]),
+        .out_addr    (out_addr[w]),
+        .out_entry   (out_entry[w]),
+        .out_soft    (out_soft[w]),
+        .out_flip    (out_flip[w])
+    );
+
+    // Write lanes 2w and 2w + 1
+    assign out_pending[w] = out_valid[w] && engine_active[w] && (state == ARRAY_RUN);
+    assign write_fire[w]  = out_pending[w] && !write_held[w] && ext_wr.ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || (state != ARRAY_RUN)) write_held[w] <= 1'b0;
+      else write_held[w] <= (write_fire[w] || write_held[w]) && !engine_en;
+    end
+
+    for (genvar i = 0; i < 2; i++) begin : g_lane
+      assign ext_wr.valid[2*w+i] = out_pending[w] && !write_held[w];
+      assign ext_wr.addr[2*w+i] = out_addr[w][i];
+      assign ext_wr.entry[2*w+i] = out_entry[w][i];
+      assign ext_wr.soft_llr[2*w+i] = out_soft[w][i];
+    end
+  end
+
+  // ===========================================================================
+  // Boundary metrics
+  // ===========================================================================
+  ptd_array_pool u_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .windows     (windows),
+      .subwins     (subwins),
+      .constituent (constituent),
+      .first_run   (first_run),
+      .edge_copy   (edge_copy),
+      .tail_beta   (tail_beta),
+      .alpha0      (alpha0),
+      .aend_valid  (aend_valid & strobe_ok),
+      .aend_vec    (aend_vec),
+      .bend_req    (bend_req & strobe_ok),
+      .bend_idx    (bend_idx),
+      .bend_vec    (bend_vec),
+      .bstart_valid(bstart_valid & strobe_ok),
+      .bstart_idx  (bstart_idx),
+      .bstart_vec  (bstart_vec)
+  );
+
+  // ===========================================================================
+  // Sign flips
+  // ===========================================================================
+  logic [  LANES-1:0] flip_q;
+  logic [FLIPS_W-1:0] flips;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_q <= '0;
+      flips  <= '0;
+    end else begin
+      for (int w = 0; w < ENGINES; w++) begin
+        flip_q[2*w+:2] <= write_fire[w] ? out_flip[w] : 2'b00;
+      end
+      if (run_start) flips <= '0;
+      else flips <= flips + FLIPS_W'($countones(flip_q));
+    end
+  end
+
+  assign ctl.flips = flips;
+
+endmodule
