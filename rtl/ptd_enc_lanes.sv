@@ -1,0 +1,446 @@
+// =============================================================================
+// ptd_enc_lanes.sv : natural and interleaved input bits, 16 per group
+// =============================================================================
+
+// Lanes 0 to 7 read bank copy 0 and lanes 8 to 15 copy 1, each lane in bank
+// pi mod 8. With QPP, pi(j) mod 8 follows j mod 8 and is a permutation of the
+// banks, so every group is served in one cycle. Table entries can collide and
+// a collision holds the group until every lane has been served.
+module ptd_enc_lanes
+  import ptd_pkg::*;
+  import ptd_enc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // job
+    input logic                      start,
+    input k_t                        k,
+    input ilv_mode_e                 ilv_mode,
+    input logic                      buffer,
+    input logic      [  GROUP_W-1:0] groups,
+    input logic                      half_last,
+    input addr_t                     table_addr,
+    input k_t        [ENC_LANES-1:0] pi_start,
+    input k_t        [ENC_LANES-1:0] step_start,
+    input k_t                        step_delta,
+
+    // table stream
+    output logic           tbl_req_valid,
+    input  logic           tbl_req_ready,
+    output addr_t          tbl_req_addr,
+    output dma_len_t       tbl_req_len,
+    input  logic           tbl_data_valid,
+    output logic           tbl_data_ready,
+    input  beat_t          tbl_data,
+    input  logic           tbl_data_last,
+    input  logic           tbl_data_err,
+    input  logic     [1:0] tbl_data_resp,
+
+    // input buffer reads
+    output logic                                                     nat_re,
+    output in_addr_t                                                 nat_raddr,
+    input  beat_t                                                    nat_rdata,
+    output logic     [IN_COPIES-1:0][IN_BANKS-1:0]                   bank_re,
+    output in_addr_t [IN_COPIES-1:0][IN_BANKS-1:0]                   bank_raddr,
+    input  logic     [IN_COPIES-1:0][IN_BANKS-1:0][IN_BANK_BITS-1:0] bank_rdata,
+
+    // groups of 16 steps, in order
+    output logic                 grp_valid,
+    output logic                 grp_first,
+    output logic                 grp_last,
+    output logic                 grp_half,
+    output logic [ENC_LANES-1:0] grp_natural,
+    output logic [ENC_LANES-1:0] grp_permuted,
+
+    // outcome
+    output logic       done,
+    output logic       tbl_failed,
+    output logic [1:0] tbl_resp,
+    output logic       tbl_bad
+);
+
+  localparam int unsigned SEEN_ROWS = K_MAX / IN_BANKS;
+  localparam int unsigned SEEN_ROW_W = $clog2(SEEN_ROWS);
+  localparam int unsigned KEY_W = IN_BANK_W + 1;
+
+  typedef enum logic [1:0] {
+    TBL_IDLE,
+    TBL_REQ,
+    TBL_STREAM
+  } tbl_state_e;
+
+  function automatic k_t mod_add(input k_t a, input k_t b, input k_t modulus);
+    logic [K_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= {1'b0, modulus}) ? k_t'(sum - {1'b0, modulus}) : k_t'(sum);
+  endfunction
+
+  // ===========================================================================
+  // Job registers
+  // ===========================================================================
+  k_t                 job_k;
+  logic               job_table;
+  logic               job_buffer;
+  logic [GROUP_W-1:0] job_groups;
+  logic               job_half_last;
+  k_t                 job_delta;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      job_k         <= k;
+      job_table     <= ilv_mode == ILV_TABLE;
+      job_buffer    <= buffer;
+      job_groups    <= groups;
+      job_half_last <= half_last;
+      job_delta     <= step_delta;
+    end
+  end
+
+  // ===========================================================================
+  // Table stream
+  // ===========================================================================
+  // A two-entry queue keeps tbl_data_ready a register output
+  tbl_state_e            tbl_state;
+  beat_t      [1:0]      queue_data;
+  logic       [1:0]      queue_err;
+  logic       [1:0][1:0] queue_resp;
+  logic       [1:0]      queue_count;
+  logic                  queue_push;
+  logic                  queue_pop;
+
+  assign tbl_req_valid  = tbl_state == TBL_REQ;
+  assign tbl_data_ready = tbl_state == TBL_STREAM && queue_count != 2'd2;
+  assign queue_push     = tbl_data_valid && tbl_data_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_state <= TBL_IDLE;
+    end else begin
+      unique case (tbl_state)
+        TBL_IDLE:   if (start && ilv_mode == ILV_TABLE) tbl_state <= TBL_REQ;
+        TBL_REQ:    if (tbl_req_ready) tbl_state <= TBL_STREAM;
+        TBL_STREAM: if (queue_push && tbl_data_last) tbl_state <= TBL_IDLE;
+        default:    tbl_state <= TBL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      tbl_req_addr <= table_addr;
+      tbl_req_len  <= dma_len_t'({k, 1'b0});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      queue_count <= '0;
+    end else begin
+      queue_count <= queue_count + 2'(queue_push) - 2'(queue_pop);
+    end
+  end
+
+  // Entry 0 is the head
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      queue_data[0] <= queue_data[1];
+      queue_err[0]  <= queue_err[1];
+      queue_resp[0] <= queue_resp[1];
+    end
+    if (queue_push) begin
+      if (queue_count == 2'd0 || (queue_count == 2'd1 && queue_pop)) begin
+        queue_data[0] <= tbl_data;
+        queue_err[0]  <= tbl_data_err;
+        queue_resp[0] <= tbl_data_resp;
+      end else begin
+        queue_data[1] <= tbl_data;
+        queue_err[1]  <= tbl_data_err;
+        queue_resp[1] <= tbl_data_resp;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Group issue
+  // ===========================================================================
+  logic                            active;
+  logic                            loaded;
+  logic [  GROUP_W-1:0]            group;
+  k_t   [ENC_LANES-1:0]            lane_pi;
+  k_t   [ENC_LANES-1:0]            lane_step;
+  logic [ENC_LANES-1:0]            pending;
+  logic [ENC_LANES-1:0][KEY_W-1:0] lane_key;
+  logic [ENC_LANES-1:0]            blocked;
+  logic [ENC_LANES-1:0]            grant;
+  logic                            group_done;
+  logic                            group_is_last;
+  logic                            take_beat;
+  logic [  GROUP_W-1:0]            next_group;
+  logic [ENC_LANES-1:0]            next_lanes;
+  logic [ENC_LANES-1:0]            beat_in_range;
+
+  assign group_is_last = group == job_groups - 1'b1;
+  assign group_done = active && loaded && (pending & ~grant) == '0;
+  assign next_group = group_done ? group + 1'b1 : group;
+  assign next_lanes    = (next_group == job_groups - 1'b1 && job_half_last)
+                       ? ENC_LANES'({HALF_LANES{1'b1}}) : '1;
+
+  // A table group is fetched while the current one finishes
+  assign take_beat = active && job_table && (!loaded || group_done)
+                  && !(group_done && group_is_last) && queue_count != '0;
+  assign queue_pop = take_beat;
+
+  always_comb begin
+    for (int lane = 0; lane < ENC_LANES; lane++) begin
+      beat_in_range[lane] = queue_data[0][lane*TABLE_ENTRY_W+:TABLE_ENTRY_W]
+                          < TABLE_ENTRY_W'(job_k);
+      lane_key[lane] = {lane >= HALF_LANES, lane_pi[lane][IN_BANK_W-1:0]};
+    end
+  end
+
+  ptd_perm_blocked #(
+      .LANE_COUNT(ENC_LANES),
+      .KEY_W     (KEY_W)
+  ) u_blocked (
+      .pending(pending),
+      .key    (lane_key),
+      .blocked(blocked)
+  );
+
+  assign grant = loaded ? pending & ~blocked : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      loaded <= 1'b0;
+    end else if (start) begin
+      active <= 1'b1;
+      loaded <= ilv_mode == ILV_QPP;
+    end else begin
+      if (group_done && group_is_last) active <= 1'b0;
+      if (take_beat && queue_err[0]) active <= 1'b0;
+      if (job_table) begin
+        if (take_beat) loaded <= !queue_err[0];
+        else if (group_done) loaded <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      group     <= '0;
+      lane_pi   <= pi_start;
+      lane_step <= step_start;
+      pending   <= (groups == GROUP_W'(1) && half_last) ? ENC_LANES'({HALF_LANES{1'b1}}) : '1;
+    end else begin
+      group <= next_group;
+      if (job_table) begin
+        if (take_beat) begin
+          for (int lane = 0; lane < ENC_LANES; lane++) begin
+            lane_pi[lane] <= queue_data[0][lane*TABLE_ENTRY_W+:K_W];
+          end
+          pending <= next_lanes & beat_in_range;
+        end else begin
+          pending <= pending & ~grant;
+        end
+      end else if (group_done) begin
+        for (int lane = 0; lane < ENC_LANES; lane++) begin
+          lane_pi[lane]   <= mod_add(lane_pi[lane], lane_step[lane], job_k);
+          lane_step[lane] <= mod_add(lane_step[lane], job_delta, job_k);
+        end
+        pending <= next_lanes;
+      end else begin
+        pending <= pending & ~grant;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bank reads
+  // ===========================================================================
+  logic [IN_COPIES-1:0][IN_BANKS-1:0]          bank_grant;
+  logic [IN_COPIES-1:0][IN_BANKS-1:0][K_W-1:0] bank_pi;
+
+  always_comb begin
+    bank_grant = '0;
+    bank_pi    = '0;
+    for (int lane = 0; lane < ENC_LANES; lane++) begin
+      for (int bank = 0; bank < IN_BANKS; bank++) begin
+        if (grant[lane] && lane_pi[lane][IN_BANK_W-1:0] == IN_BANK_W'(bank)) begin
+          bank_grant[lane/HALF_LANES][bank] = 1'b1;
+          bank_pi[lane/HALF_LANES][bank]    = bank_pi[lane/HALF_LANES][bank] | lane_pi[lane];
+        end
+      end
+    end
+    for (int copy = 0; copy < IN_COPIES; copy++) begin
+      for (int bank = 0; bank < IN_BANKS; bank++) begin
+        bank_re[copy][bank]    = bank_grant[copy][bank];
+        bank_raddr[copy][bank] = {job_buffer, bank_pi[copy][bank][K_W-1-:IN_ROW_W]};
+      end
+    end
+  end
+
+  assign nat_re    = group_done;
+  assign nat_raddr = {job_buffer, group[NAT_SEL_W+:IN_ROW_W]};
+
+  // ===========================================================================
+  // Data stage
+  // ===========================================================================
+  logic [ENC_LANES-1:0]                              grant_q;
+  logic [ENC_LANES-1:0][IN_BANK_W-1:0]               lane_bank_q;
+  logic [IN_COPIES-1:0][ IN_BANKS-1:0][IN_BIT_W-1:0] bank_bit_sel_q;
+  logic [IN_COPIES-1:0][ IN_BANKS-1:0]               bank_bit;
+  logic                                              done_q;
+  logic [NAT_SEL_W-1:0]                              nat_sel_q;
+  logic                                              first_q;
+  logic                                              last_q;
+  logic                                              half_q;
+  logic [ENC_LANES-1:0]                              collected;
+  logic [ENC_LANES-1:0]                              permuted_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_q <= '0;
+      done_q  <= 1'b0;
+    end else begin
+      grant_q <= grant;
+      done_q  <= group_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < ENC_LANES; lane++) begin
+      lane_bank_q[lane] <= lane_pi[lane][IN_BANK_W-1:0];
+    end
+    for (int copy = 0; copy < IN_COPIES; copy++) begin
+      for (int bank = 0; bank < IN_BANKS; bank++) begin
+        bank_bit_sel_q[copy][bank] <= bank_pi[copy][bank][IN_BANK_W+:IN_BIT_W];
+      end
+    end
+    nat_sel_q <= group[NAT_SEL_W-1:0];
+    first_q   <= group == '0;
+    last_q    <= group_is_last;
+    half_q    <= group_is_last && job_half_last;
+  end
+
+  always_comb begin
+    for (int copy = 0; copy < IN_COPIES; copy++) begin
+      for (int bank = 0; bank < IN_BANKS; bank++) begin
+        bank_bit[copy][bank] = bank_rdata[copy][bank][bank_bit_sel_q[copy][bank]];
+      end
+    end
+    for (int lane = 0; lane < ENC_LANES; lane++) begin
+      permuted_now[lane] = collected[lane]
+                         | (grant_q[lane] & bank_bit[lane/HALF_LANES][lane_bank_q[lane]]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start || done_q) begin
+      collected <= '0;
+    end else begin
+      collected <= permuted_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grp_valid <= 1'b0;
+    end else begin
+      grp_valid <= done_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_q) begin
+      grp_first    <= first_q;
+      grp_last     <= last_q;
+      grp_half     <= half_q;
+      grp_permuted <= permuted_now;
+      grp_natural  <= nat_rdata[nat_sel_q*ENC_LANES+:ENC_LANES];
+    end
+  end
+
+  // ===========================================================================
+  // Table check
+  // ===========================================================================
+  // Value v is bit v/8 of seen bank v mod 8. Both copies can grant one lane
+  // in a bank in one cycle, so a bank takes two marks per cycle.
+  logic [ IN_BANKS-1:0][SEEN_ROWS-1:0]                 seen;
+  logic [IN_COPIES-1:0][ IN_BANKS-1:0]                 mark_q;
+  logic [IN_COPIES-1:0][ IN_BANKS-1:0][SEEN_ROW_W-1:0] mark_row_q;
+  logic                                                repeat_found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= job_table ? bank_grant : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int copy = 0; copy < IN_COPIES; copy++) begin
+      for (int bank = 0; bank < IN_BANKS; bank++) begin
+        mark_row_q[copy][bank] <= bank_pi[copy][bank][K_W-1:IN_BANK_W];
+      end
+    end
+  end
+
+  always_comb begin
+    repeat_found = 1'b0;
+    for (int bank = 0; bank < IN_BANKS; bank++) begin
+      if (mark_q[0][bank] && seen[bank][mark_row_q[0][bank]]) repeat_found = 1'b1;
+      if (mark_q[1][bank] && seen[bank][mark_row_q[1][bank]]) repeat_found = 1'b1;
+      if (mark_q[0][bank] && mark_q[1][bank] && mark_row_q[0][bank] == mark_row_q[1][bank]) begin
+        repeat_found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      seen <= '0;
+    end else begin
+      for (int copy = 0; copy < IN_COPIES; copy++) begin
+        for (int bank = 0; bank < IN_BANKS; bank++) begin
+          if (mark_q[copy][bank]) seen[bank][mark_row_q[copy][bank]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outcome
+  // ===========================================================================
+  logic [1:0] drain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_failed <= 1'b0;
+      tbl_resp   <= RESP_OKAY;
+      tbl_bad    <= 1'b0;
+      drain      <= '0;
+      done       <= 1'b0;
+    end else begin
+      done  <= 1'b0;
+      drain <= {drain[0], 1'b0};
+      if (start) begin
+        tbl_failed <= 1'b0;
+        tbl_resp   <= RESP_OKAY;
+        tbl_bad    <= 1'b0;
+      end else begin
+        if (take_beat && queue_err[0]) begin
+          tbl_failed <= 1'b1;
+          tbl_resp   <= queue_resp[0];
+          drain[0]   <= 1'b1;
+        end
+        if (take_beat && !queue_err[0] && (next_lanes & ~beat_in_range) != '0) tbl_bad <= 1'b1;
+        if (repeat_found) tbl_bad <= 1'b1;
+      end
+      if ((grp_valid && grp_last) || drain[1]) done <= 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,165 @@
+// =============================================================================
+// ptd_enc_write.sv : output beat queue and encoder output writes
+// =============================================================================
+
+// Beats of later jobs wait in the queue while a write waits for its response.
+// The rate matcher keeps running across the response latency.
+module ptd_enc_write
+  import ptd_pkg::*;
+  import ptd_enc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // beats from the rate matcher
+    input  logic  push,
+    input  beat_t push_data,
+    input  logic  push_last,
+    output logic  room,
+
+    // job
+    input  logic           start,
+    // Each stage reads only its own fields of the job token
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  enc_job_t       job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           idle,
+    output logic           rsp_done,
+    output logic           rsp_err,
+    output logic     [1:0] rsp_resp,
+    output logic           complete,
+    input  logic           complete_ready,
+
+    // DMA write client
+    output logic           req_valid,
+    input  logic           req_ready,
+    output addr_t          req_addr,
+    output dma_len_t       req_len,
+    output logic           data_valid,
+    input  logic           data_ready,
+    output beat_t          data,
+    output logic           data_last,
+    input  logic           wr_rsp_valid,
+    output logic           wr_rsp_ready,
+    input  logic           wr_rsp_err,
+    input  logic     [1:0] wr_rsp_resp
+);
+
+  localparam int unsigned PTR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned OCC_W = PTR_W + 1;
+  localparam int unsigned ROOM_MARGIN = 8;
+  localparam int unsigned ENTRY_W = AXI_DATA_W + 1;
+
+  typedef enum logic [2:0] {
+    W_IDLE,
+    W_REQ,
+    W_DATA,
+    W_RSP,
+    W_OUT
+  } write_state_e;
+
+  // ===========================================================================
+  // Beat queue
+  // ===========================================================================
+  logic [  PTR_W-1:0]              wr_ptr;
+  logic [  PTR_W-1:0]              rd_ptr;
+  logic [  OCC_W-1:0]              stored;
+  logic [  OCC_W-1:0]              held;
+  logic                            ram_re;
+  logic [ENTRY_W-1:0]              ram_rdata;
+  logic                            in_flight;
+  logic [        1:0][ENTRY_W-1:0] head;
+  logic [        1:0]              head_count;
+  logic                            pop;
+
+  // Reads are issued only into free head slots, counting the one in flight
+  assign ram_re = stored != '0 && ({1'b0, head_count} + 3'(in_flight) - 3'(pop)) < 3'd2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr     <= '0;
+      rd_ptr     <= '0;
+      stored     <= '0;
+      held       <= '0;
+      in_flight  <= 1'b0;
+      head_count <= '0;
+      room       <= 1'b0;
+    end else begin
+      if (push) wr_ptr <= wr_ptr + 1'b1;
+      if (ram_re) rd_ptr <= rd_ptr + 1'b1;
+      stored     <= stored + OCC_W'(push) - OCC_W'(ram_re);
+      held       <= held + OCC_W'(push) - OCC_W'(pop);
+      in_flight  <= ram_re;
+      head_count <= head_count + 2'(in_flight) - 2'(pop);
+      room       <= (held + OCC_W'(push) - OCC_W'(pop)) <= OCC_W'(OUT_DEPTH - ROOM_MARGIN);
+    end
+  end
+
+  ptd_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_queue (
+      .clk  (clk),
+      .we   (push),
+      .waddr(wr_ptr),
+      .wdata({push_last, push_data}),
+      .re   (ram_re),
+      .raddr(rd_ptr),
+      .rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      head[0] <= head[1];
+    end
+    if (in_flight) begin
+      if (head_count == 2'd0 || (head_count == 2'd1 && pop)) begin
+        head[0] <= ram_rdata;
+      end else begin
+        head[1] <= ram_rdata;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Write sequence
+  // ===========================================================================
+  write_state_e state;
+
+  assign idle         = state == W_IDLE;
+  assign req_valid    = state == W_REQ;
+  assign data_valid   = state == W_DATA && head_count != '0;
+  assign data         = head[0][AXI_DATA_W-1:0];
+  assign data_last    = head[0][AXI_DATA_W];
+  assign pop          = data_valid && data_ready;
+  assign wr_rsp_ready = state == W_RSP;
+  assign rsp_done     = wr_rsp_valid && wr_rsp_ready;
+  assign rsp_err      = wr_rsp_err;
+  assign rsp_resp     = wr_rsp_resp;
+  assign complete     = state == W_OUT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= W_IDLE;
+    end else begin
+      unique case (state)
+        W_IDLE: begin
+          if (start) state <= (job.status == ST_OK) ? W_REQ : W_OUT;
+        end
+        W_REQ:   if (req_ready) state <= W_DATA;
+        W_DATA:  if (pop && data_last) state <= W_RSP;
+        W_RSP:   if (wr_rsp_valid) state <= W_OUT;
+        W_OUT:   if (complete_ready) state <= W_IDLE;
+        default: state <= W_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == W_IDLE && start) begin
+      req_addr <= job.out_addr;
+      req_len  <= dma_len_t'(({1'b0, job.e} + (E_W + 1)'(7)) >> 3);
+    end
+  end
+
+endmodule
