@@ -15,6 +15,7 @@ export TMPDIR := /tmp
 DEFAULT_F := rtl/ptd_default.f
 MINIMAL_F := rtl/ptd_minimal.f
 CHECK_F   := rtl/ptd_chk.f
+CHECK_MIN_F := rtl/ptd_chk_minimal.f
 MINIMAL_G := -GENCODER_EN=0 -GHARQ_EN=0 -GTABLE_EN=0 -GSOFT_OUT_EN=0
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/ptd_lint.vlt --top-module ptd_top
@@ -41,8 +42,8 @@ lint-default:
 	$(SLANG) -q --top ptd_top -f $(DEFAULT_F) -f $(CHECK_F)
 
 lint-minimal:
-	$(VERILATOR_LINT) $(MINIMAL_G) -f $(MINIMAL_F) -f $(CHECK_F)
-	$(SLANG) -q --top ptd_top $(MINIMAL_G) -f $(MINIMAL_F) -f $(CHECK_F)
+	$(VERILATOR_LINT) $(MINIMAL_G) -f $(MINIMAL_F) -f $(CHECK_MIN_F)
+	$(SLANG) -q --top ptd_top $(MINIMAL_G) -f $(MINIMAL_F) -f $(CHECK_MIN_F)
 
 # =============================================================================
 # Elaboration
