@@ -63,13 +63,15 @@ elab-minimal:
 # =============================================================================
 # Every target in TESTS runs; a failure of one listed in dv/tests/known_fail.txt
 # is reported as XFAIL and does not fail the run
-TESTS := test-regs test-ram test-siso test-dma test-derm test-array test-enc
+TESTS := test-regs test-ram test-siso test-dma test-derm test-array test-enc test-agu test-perm
 
 include dv/unit/siso/siso.mk
 include dv/unit/dma/dma.mk
 include dv/unit/derm/derm.mk
 include dv/unit/array/array.mk
 include dv/unit/enc/enc.mk
+include dv/unit/agu/agu.mk
+include dv/unit/perm/perm.mk
 
 test:
 	@mkdir -p $(BUILD)

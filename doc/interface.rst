@@ -532,7 +532,9 @@ these values from the circular buffer:
 
 In table mode the table is K entries of 16 bits at TABLE_ADDR, entry j
 holding pi(j). A table with an entry of K or more, or with a repeated entry,
-fails the job with BAD_TABLE. In QPP mode pi(j) = (F1 j + F2 j^2) mod K.
+fails the job with BAD_TABLE. A failed table read ends the job with DMA_ERR,
+even when an entry read before the failure was already bad. In QPP mode
+pi(j) = (F1 j + F2 j^2) mod K.
 
 8.7 Outputs
 -----------
@@ -688,6 +690,11 @@ u = f(1) r1 XOR f(2) r2 XOR f(3) r3, so that a = 0. Tail step i gives the tail
 systematic bit x(i) (or x'(i)) = u and the tail parity z(K + i) (or
 z'(K + i)) = p. The circular buffer of section 8.2 is then transmitted as
 section 8.3 describes.
+
+Encode jobs overlap. The input of one job is loaded while the previous job is
+encoded and the one before it is rate matched and written, and both
+constituents run 16 steps per cycle for every K. The output rate target is 16
+bits per cycle over back-to-back jobs.
 
 12. Errors and resources
 ========================

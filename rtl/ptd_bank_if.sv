@@ -42,7 +42,8 @@ interface ptd_bank_if;
       output wr_set,
       input wr_busy,
       output k,
-      output bank_start);
+      output bank_start
+  );
   modport store(
       input rd_en,
       input rd_row,
@@ -55,5 +56,6 @@ interface ptd_bank_if;
       input wr_set,
       output wr_busy,
       input k,
-      input bank_start);
+      input bank_start
+  );
 endinterface

@@ -410,6 +410,7 @@ package ptd_pkg;
     harq_state_e                    harq_state;
     job_stats_t                     stats;
     // resources
+    logic                           setup_held;
     logic                           ch_half;
     logic                           hd_set;
   } job_t;

@@ -1,0 +1,143 @@
+// =============================================================================
+// ptd_ext_store.sv : extrinsic banks and hard-decision and soft-output sets
+// =============================================================================
+
+module ptd_ext_store
+  import ptd_pkg::*;
+#(
+    parameter bit SOFT_OUT_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    ptd_bank_if.store    banks,
+    ptd_hd_rd_if.store   crc_rd,
+    ptd_hd_rd_if.store   out_rd,
+    ptd_soft_rd_if.store soft_rd
+);
+
+  localparam int unsigned PAIR_W = K_W - 1;
+  localparam int unsigned HD_BITS = 32;
+  localparam int unsigned HD_BIT_W = $clog2(HD_BITS);
+  // A slice starts at a 32-pair boundary below its first pair, so the last
+  // pair of a full slice can reach group 12.
+  localparam int unsigned HD_GROUPS = (HD_BITS - 1 + EXT_ROWS - 1) / HD_BITS + 1;
+  localparam int unsigned HD_GRP_W = $clog2(HD_GROUPS);
+  localparam int unsigned SETS = 2;
+
+  typedef logic [EXT_SUBBANKS-1:0][HD_GROUPS-1:0][HD_BITS-1:0] hd_set_t;
+
+  // ===========================================================================
+  // Extrinsic sub-banks
+  // ===========================================================================
+  for (genvar s = 0; s < EXT_SUBBANKS; s++) begin : g_bank
+    ptd_ram_1r1w #(
+        .WIDTH(EXT_ENTRY_W),
+        .DEPTH(EXT_ROWS)
+    ) u_ram (
+        .clk  (clk),
+        .we   (banks.wr_en[s]),
+        .waddr(banks.wr_row[s]),
+        .wdata(banks.wr_entry[s]),
+        .re   (banks.rd_en[s]),
+        .raddr(banks.rd_row[s]),
+        .rdata(banks.rd_entry[s])
+    );
+  end
+
+  // ===========================================================================
+  // Geometry of each output set
+  // ===========================================================================
+  // Each set keeps the geometry of the job that last wrote it, because the
+  // output stage reads a set after the next job has taken over the banks.
+  k_t   [SETS-1:0]                            set_k;
+  logic [SETS-1:0][EXT_BANKS-1:0][PAIR_W-1:0] set_start;
+  logic                                       wr_any;
+
+  assign wr_any = banks.wr_en != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_k     <= '0;
+      set_start <= '0;
+    end else if (wr_any) begin
+      set_k[banks.wr_set]     <= banks.k;
+      set_start[banks.wr_set] <= banks.bank_start;
+    end
+  end
+
+  // ===========================================================================
+  // Hard-decision sets
+  // ===========================================================================
+  // Slice s holds the decisions of sub-bank s. Pair p sits at bit p mod 32 of
+  // group p/32 - bank_start/32, so any 64-bit word in natural order takes one
+  // group from each slice.
+  hd_set_t [SETS-1:0] hd_bits;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < EXT_SUBBANKS; s++) begin
+      if (banks.wr_en[s]) begin
+        hd_bits[banks.wr_set][s][
+            hd_group(banks.wr_pair[s][PAIR_W-1:HD_BIT_W], banks.bank_start[s/2][PAIR_W-1:HD_BIT_W])]
+            [banks.wr_pair[s][HD_BIT_W-1:0]] <= banks.wr_entry[s].hd;
+      end
+    end
+  end
+
+  function automatic logic [HD_GRP_W-1:0] hd_group(input logic [PAIR_W-HD_BIT_W-1:0] pair_group,
+                                                   input logic [PAIR_W-HD_BIT_W-1:0] start_group);
+    return HD_GRP_W'(pair_group - start_group);
+  endfunction
+
+  ptd_ext_hd_port #(
+      .HD_GROUPS(HD_GROUPS)
+  ) u_crc_port (
+      .clk      (clk),
+      .hd_bits  (hd_bits),
+      .set_k    (set_k),
+      .set_start(set_start),
+      .re       (crc_rd.re),
+      .set      (crc_rd.set),
+      .word     (crc_rd.word),
+      .data     (crc_rd.data)
+  );
+
+  ptd_ext_hd_port #(
+      .HD_GROUPS(HD_GROUPS)
+  ) u_out_port (
+      .clk      (clk),
+      .hd_bits  (hd_bits),
+      .set_k    (set_k),
+      .set_start(set_start),
+      .re       (out_rd.re),
+      .set      (out_rd.set),
+      .word     (out_rd.word),
+      .data     (out_rd.data)
+  );
+
+  // ===========================================================================
+  // Soft-output sets
+  // ===========================================================================
+  if (SOFT_OUT_EN) begin : g_soft
+    ptd_ext_soft u_soft (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wr_en     (banks.wr_en),
+        .wr_pair   (banks.wr_pair),
+        .wr_soft   (banks.wr_soft),
+        .wr_set    (banks.wr_set),
+        .bank_start(banks.bank_start),
+        .set_k     (set_k),
+        .set_start (set_start),
+        .wr_busy   (banks.wr_busy),
+        .soft_rd   (soft_rd)
+    );
+  end else begin : g_no_soft
+    assign banks.wr_busy = 1'b0;
+    assign soft_rd.busy  = 1'b0;
+    assign soft_rd.valid = 1'b0;
+    assign soft_rd.data  = '0;
+    assign soft_rd.last  = 1'b0;
+  end
+
+endmodule
