@@ -13,30 +13,34 @@ test=$3
 shift 3
 table=dv/mutants/mutants.tsv
 
-# Fixed operator list: old pattern, new text
+# Fixed operator list: old text@new text
 operators=(
-  '==|!='
-  '!=|=='
-  '&&|||'
-  '|||&&'
-  ">=|>"
-  "<=|<"
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  ' + | - '
-  ' - | + '
-  '~|'
-  '!|'
+  '==@!='
+  '!=@=='
+  '&&@||'
+  '||@&&'
+  '>=@>'
+  "1'b1@1'b0"
+  "1'b0@1'b1"
+  ' + 1@ - 1'
+  ' - 1@ + 1'
+  ' + @ - '
+  ' & @ | '
+  ' | @ & '
 )
 
-[ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
-next=$(($(wc -l < "$table")))
+if [ ! -f "$table" ]; then
+  printf '# Deliberate test bugs (mutants), applied only to copies by scripts/run_mutants.sh\n' > "$table"
+  printf 'id\tfile\tline\told\tnew\ttest\n' >> "$table"
+fi
+next=$(($(grep -vc '^#' "$table")))
 
 candidates=$(for f in "$@"; do
   grep -n '' "$f" | grep -v '^[0-9]*:\s*//' | grep -v 'assert\|\$display\|\$error\|localparam\|parameter\|import\|typedef' \
     | sed "s|^|$f:|"
 done | shuf --random-source=<(yes "$seed"))
 
+constant_assignment="<= *1'b[01];"
 drawn=0
 while IFS= read -r entry && [ "$drawn" -lt "$count" ]; do
   file=${entry%%:*}
@@ -44,10 +48,10 @@ while IFS= read -r entry && [ "$drawn" -lt "$count" ]; do
   line=${rest%%:*}
   text=${rest#*:}
   for op in "${operators[@]}"; do
-    old=${op%%|*}
-    new=${op#*|}
-    # Skip nonblocking assignments for the relational operators
-    if [ "$old" = "<=" ] && [[ "$text" != *" <= "*"?"* ]] && [[ "$text" != *"("*" <= "* ]]; then
+    old=${op%%@*}
+    new=${op#*@}
+    # Constant reset and default assignments give mostly equivalent faults
+    if [[ "$old" == "1'b"* ]] && [[ "$text" =~ $constant_assignment ]]; then
       continue
     fi
     if [[ "$text" == *"$old"* ]]; then
