@@ -31,7 +31,8 @@ module ptd_array_fetch
     output logic               land_parity,
     output logic [CHUNK_W-1:0] land_chunk,
 
-    output logic [1:0] slot_ready
+    output logic [1:0] slot_ready,
+    output logic [1:0] slot_ready_next
 );
 
   logic                    running;
@@ -93,20 +94,27 @@ module ptd_array_fetch
   // ===========================================================================
   // Landing
   // ===========================================================================
+  // The next value is an output, so the array can decide its enable a cycle
+  // ahead
+  always_comb begin
+    slot_ready_next = slot_ready;
+    if (stop || start) begin
+      slot_ready_next = '0;
+    end else begin
+      if (leave) slot_ready_next[leave_slot] = 1'b0;
+      if (land && land_last) slot_ready_next[land_slot] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       land       <= 1'b0;
       land_last  <= 1'b0;
       slot_ready <= '0;
     end else begin
-      land      <= issue && !stop;
-      land_last <= issue_last && !stop;
-      if (stop || start) begin
-        slot_ready <= '0;
-      end else begin
-        if (leave) slot_ready[leave_slot] <= 1'b0;
-        if (land && land_last) slot_ready[land_slot] <= 1'b1;
-      end
+      land       <= issue && !stop;
+      land_last  <= issue_last && !stop;
+      slot_ready <= slot_ready_next;
     end
   end
 

@@ -127,6 +127,12 @@ module ptd_iter_ctrl
   assign candidate_pass = candidate && !candidate_pending && crc_pass;
   assign start_ok = siso.ready && !reserved[half_now[0]] && !half.half_start;
 
+  // A failed token that holds an interleaver set-up frees it as it is passed
+  // on. The set-up is still the one of this token, because the AGU prepares
+  // the next job only after the drop.
+  assign half.job_drop = (state == CTRL_IDLE) && shadow_valid && shadow_ready &&
+                         (shadow.status != ST_OK) && shadow.setup_held && !out_valid;
+
   // ===========================================================================
   // Sequencer
   // ===========================================================================

@@ -34,6 +34,7 @@ module ptd_siso_array
   k_t                        steps;
   subwin_t                   subwins;
   logic    [ PAIR_CNT_W-1:0] pairs;
+  logic    [ PAIR_CNT_W-1:0] pairs_last;
   logic    [    ENGINES-1:0] engine_active;
 
   always_ff @(posedge clk) begin
@@ -47,20 +48,22 @@ module ptd_siso_array
       steps         <= '0;
       subwins       <= '0;
       pairs         <= '0;
+      pairs_last    <= '0;
       engine_active <= '0;
     end else if (half.job_switch) begin
       for (int w = 0; w < ENGINES; w++) begin
         engine_active[w] <= (w < 32'(ctl.windows));
       end
-      ch_half   <= ctl.ch_half;
-      windows   <= ctl.windows;
-      memory    <= ctl.memory;
-      poly_fb   <= ctl.poly_fb;
-      poly_ff   <= ctl.poly_ff;
-      dec_shift <= ctl.dec_shift;
-      steps     <= ctl.steps;
-      subwins   <= ctl.subwins;
-      pairs     <= ctl.pairs;
+      ch_half    <= ctl.ch_half;
+      windows    <= ctl.windows;
+      memory     <= ctl.memory;
+      poly_fb    <= ctl.poly_fb;
+      poly_ff    <= ctl.poly_ff;
+      dec_shift  <= ctl.dec_shift;
+      steps      <= ctl.steps;
+      subwins    <= ctl.subwins;
+      pairs      <= ctl.pairs;
+      pairs_last <= ctl.pairs - 1'b1;
     end
   end
 
@@ -100,6 +103,9 @@ module ptd_siso_array
   // ===========================================================================
   // Engine signals
   // ===========================================================================
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
+
   logic         [   ENGINES-1:0]                  engine_rst_n;
   logic         [   ENGINES-1:0]                  engine_start;
   logic         [   ENGINES-1:0]                  engine_busy;
@@ -118,9 +124,6 @@ module ptd_siso_array
   ext_entry_t   [   ENGINES-1:0][1:0]             out_entry;
   logic         [   ENGINES-1:0][1:0][SOFT_W-1:0] out_soft;
   logic         [   ENGINES-1:0][1:0]             out_flip;
-  logic         [   ENGINES-1:0]                  out_pending;
-  logic         [   ENGINES-1:0]                  write_held;
-  logic         [   ENGINES-1:0]                  write_fire;
   logic         [   ENGINES-1:0]                  strobe_ok;
 
   // ===========================================================================
@@ -136,37 +139,165 @@ module ptd_siso_array
   logic                                           beats_done;
   logic                                           need_beat;
   logic                                           row_ok;
-  logic                                           hold_free;
-  logic                                           write_ok;
-  logic                                           engine_en;
-  logic                                           beat_fire;
+  logic                                           beat_take;
   logic                                           leave_row;
+  logic                                           row_end;
+  logic                                           flush_aged;
   logic         [   ENGINES-1:0]                  done_seen;
   logic                                           all_done;
-  logic                                           flush_aged;
   logic         [           1:0]                  slot_ready;
+  logic         [           1:0]                  slot_ready_next;
   logic                                           run_start;
+  logic                                           run_stop;
+
+  // The engines see a registered enable, decided a cycle ahead from the beat
+  // and write buffers. en_ctl is a private copy for the array control, and
+  // the per-engine copies must not be merged by synthesis.
+  logic                                           en_ctl;
+  logic                                           en_next;
+
+  (* keep *)
+  logic         [   ENGINES-1:0]                  engine_en;
 
   assign run_start = half.half_start && (state == ARRAY_IDLE);
+  assign run_stop = (state == ARRAY_RUN) && (state_next != ARRAY_RUN);
   assign beats_done = (pairs_taken == pairs);
   assign need_beat = (state == ARRAY_RUN) && !beats_done;
   assign row_ok = slot_ready[pairs_taken[PAIR_IN_ROW_W]];
+  assign beat_take = en_ctl && need_beat;
   assign all_done = &(done_seen | ~engine_active |
-                      (engine_done & {ENGINES{engine_en && (state == ARRAY_RUN)}}));
+                      (engine_done & {ENGINES{en_ctl && (state == ARRAY_RUN)}}));
+  assign row_end = beat_take && (pairs_taken[PAIR_IN_ROW_W-1:0] == '1);
+  assign leave_row = row_end || (beat_take && (pairs_taken == pairs_last));
 
-  // Every active engine takes its pair of the beat in the same cycle. An
-  // output pair written while a beat is missing is marked, so the engine can
-  // hold it without writing it twice and valid is never taken back.
-  assign hold_free = !need_beat || (ext_rd.valid && row_ok);
-  assign write_ok = ((out_pending & ~write_held) == '0) || ext_wr.ready;
-  assign engine_en = hold_free && write_ok;
-  assign ext_rd.ready = (state == ARRAY_RUN) && !beats_done && row_ok && write_ok;
-  assign beat_fire = ext_rd.valid && ext_rd.ready;
-  assign leave_row    = beat_fire && (state == ARRAY_RUN) &&
-                        ((pairs_taken[PAIR_IN_ROW_W-1:0] == '1) || (pairs_taken == pairs - 1'b1));
+  // ===========================================================================
+  // Beat buffer
+  // ===========================================================================
+  logic       [     SLOTS-1:0][LANES-1:0][K_W-1:0] beat_addr;
+  ext_entry_t [     SLOTS-1:0][LANES-1:0]          beat_entry;
+  logic                                            beat_push;
+  logic                                            beat_head;
+  logic                                            beat_tail;
+  logic       [SLOT_CNT_W-1:0]                     beat_count;
+  logic       [SLOT_CNT_W-1:0]                     beat_count_next;
+  logic       [PAIR_CNT_W-1:0]                     pairs_accepted;
 
+  assign ext_rd.ready = (state == ARRAY_RUN) && (pairs_accepted != pairs) &&
+                        (beat_count != SLOT_CNT_W'(SLOTS));
+  assign beat_push = ext_rd.valid && ext_rd.ready;
+  assign beat_count_next = beat_count + SLOT_CNT_W'(beat_push) - SLOT_CNT_W'(beat_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start || (state == ARRAY_CLEAR)) begin
+      beat_head      <= 1'b0;
+      beat_tail      <= 1'b0;
+      beat_count     <= '0;
+      pairs_accepted <= '0;
+    end else begin
+      beat_count <= beat_count_next;
+      if (beat_push) begin
+        beat_tail      <= !beat_tail;
+        pairs_accepted <= pairs_accepted + 1'b1;
+      end
+      if (beat_take) beat_head <= !beat_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_push) begin
+      beat_addr[beat_tail]  <= ext_rd.addr;
+      beat_entry[beat_tail] <= ext_rd.entry;
+    end
+  end
+
+  // ===========================================================================
+  // Write buffer
+  // ===========================================================================
+  // All active engines run in step, so one take and one count serve every
+  // lane. An output pair goes straight to ext_wr when the buffer is empty.
+  logic       [     SLOTS-1:0][ LANES-1:0][   K_W-1:0] held_addr;
+  ext_entry_t [     SLOTS-1:0][ LANES-1:0]             held_entry;
+  logic       [     SLOTS-1:0][ LANES-1:0][SOFT_W-1:0] held_soft;
+  logic                                                out_take;
+  logic                                                held_push;
+  logic                                                held_pop;
+  logic                                                held_head;
+  logic                                                held_tail;
+  logic       [SLOT_CNT_W-1:0]                         held_count;
+  logic       [SLOT_CNT_W-1:0]                         held_count_next;
+  logic       [     LANES-1:0][   K_W-1:0]             take_addr;
+  ext_entry_t [     LANES-1:0]                         take_entry;
+  logic       [     LANES-1:0][SOFT_W-1:0]             take_soft;
+  logic       [     LANES-1:0]                         lane_active;
+
+  assign out_take = en_ctl && (state == ARRAY_RUN) && ((out_valid & engine_active) != '0);
+  assign held_pop = (state == ARRAY_RUN) && (held_count != '0) && ext_wr.ready;
+  assign held_push = out_take && !((held_count == '0) && ext_wr.ready);
+  assign held_count_next = held_count + SLOT_CNT_W'(held_push) - SLOT_CNT_W'(held_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start || (state == ARRAY_CLEAR)) begin
+      held_head  <= 1'b0;
+      held_tail  <= 1'b0;
+      held_count <= '0;
+    end else begin
+      held_count <= held_count_next;
+      if (held_push) held_tail <= !held_tail;
+      if (held_pop) held_head <= !held_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_push) begin
+      held_addr[held_tail]  <= take_addr;
+      held_entry[held_tail] <= take_entry;
+      held_soft[held_tail]  <= take_soft;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign take_addr[lane]   = out_addr[lane/2][lane%2];
+    assign take_entry[lane]  = out_entry[lane/2][lane%2];
+    assign take_soft[lane]   = out_soft[lane/2][lane%2];
+    assign lane_active[lane] = engine_active[lane/2];
+  end
+
+  assign ext_wr.valid = ((held_count != '0) || out_take) && (state == ARRAY_RUN) ? lane_active : '0;
+  assign ext_wr.addr = (held_count != '0) ? held_addr[held_head] : take_addr;
+  assign ext_wr.entry = (held_count != '0) ? held_entry[held_head] : take_entry;
+  assign ext_wr.soft_llr = (held_count != '0) ? held_soft[held_head] : take_soft;
+
+  // ===========================================================================
+  // Registered enable
+  // ===========================================================================
+  // Next-cycle view of the beat supply and of the write buffer room. A slot
+  // must stay free for the output pair the engines may hand over next cycle.
+  logic need_beat_next;
+  logic beat_ok_next;
+
+  assign need_beat_next = (state_next == ARRAY_RUN) &&
+                          !(run_start ? (pairs == '0) :
+                            (beats_done || (beat_take && (pairs_taken == pairs_last))));
+  assign beat_ok_next   = (beat_count_next != '0) &&
+                          slot_ready_next[run_start ? 1'b0 :
+                                          (pairs_taken[PAIR_IN_ROW_W] ^ row_end)];
+  assign en_next = (!need_beat_next || beat_ok_next) && (held_count_next != SLOT_CNT_W'(SLOTS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      en_ctl    <= 1'b1;
+      engine_en <= '1;
+    end else begin
+      en_ctl    <= en_next;
+      engine_en <= {ENGINES{en_next}};
+    end
+  end
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
   // ext_wr.idle is first looked at two cycles after the last write was
-  // accepted, when the write queue already holds it
+  // accepted, when the write queue already holds it and flips has settled
   assign ctl.done = (state == ARRAY_FLUSH) && flush_aged && ext_wr.idle;
 
   always_comb begin
@@ -175,7 +306,7 @@ module ptd_siso_array
       ARRAY_IDLE:  if (run_start) state_next = ARRAY_RUN;
       ARRAY_RUN: begin
         if (ctl.abandon) state_next = ARRAY_CLEAR;
-        else if (beats_done && all_done) state_next = ARRAY_FLUSH;
+        else if (beats_done && all_done && (held_count_next == '0)) state_next = ARRAY_FLUSH;
       end
       ARRAY_CLEAR: state_next = ARRAY_FLUSH;
       ARRAY_FLUSH: if (ctl.done) state_next = ARRAY_IDLE;
@@ -196,9 +327,9 @@ module ptd_siso_array
         pairs_taken <= '0;
         done_seen   <= '0;
       end else begin
-        if (beat_fire) pairs_taken <= pairs_taken + 1'b1;
+        if (beat_take) pairs_taken <= pairs_taken + 1'b1;
         for (int w = 0; w < ENGINES; w++) begin
-          if (engine_done[w] && engine_en && (state == ARRAY_RUN)) done_seen[w] <= 1'b1;
+          if (engine_done[w] && en_ctl && (state == ARRAY_RUN)) done_seen[w] <= 1'b1;
         end
       end
     end
@@ -231,23 +362,24 @@ module ptd_siso_array
   logic [CHUNK_W-1:0] land_chunk;
 
   ptd_array_fetch u_fetch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (run_start),
-      .stop       ((state == ARRAY_RUN) && (state_next != ARRAY_RUN)),
-      .first_half (first_half),
-      .constituent(constituent),
-      .windows    (windows),
-      .subwins    (subwins),
-      .leave      (leave_row),
-      .leave_slot (pairs_taken[PAIR_IN_ROW_W]),
-      .re         (llr.re),
-      .row        (llr.row),
-      .land       (land),
-      .land_slot  (land_slot),
-      .land_parity(land_parity),
-      .land_chunk (land_chunk),
-      .slot_ready (slot_ready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (run_start),
+      .stop           (run_stop),
+      .first_half     (first_half),
+      .constituent    (constituent),
+      .windows        (windows),
+      .subwins        (subwins),
+      .leave          (leave_row),
+      .leave_slot     (pairs_taken[PAIR_IN_ROW_W]),
+      .re             (llr.re),
+      .row            (llr.row),
+      .land           (land),
+      .land_slot      (land_slot),
+      .land_parity    (land_parity),
+      .land_chunk     (land_chunk),
+      .slot_ready     (slot_ready),
+      .slot_ready_next(slot_ready_next)
   );
 
   // ===========================================================================
@@ -277,7 +409,7 @@ module ptd_siso_array
     // decision as the old hard decision
     for (genvar i = 0; i < 2; i++) begin : g_step
       ext_entry_t entry;
-      assign entry    = ext_rd.entry[2*w+i];
+      assign entry    = beat_entry[beat_head][2*w+i];
       assign in_ls[i] = first_half ? row_ls[i] : entry.ls;
       assign in_la[i] = first_half ? '0 : entry.ext;
       assign in_hd[i] = first_half ? row_ls[i][LLR_CH_W-1] : entry.hd;
@@ -287,7 +419,7 @@ module ptd_siso_array
     // remaining beats are dropped by the interleaver at the next job switch.
     assign engine_rst_n[w] = rst_n && (state != ARRAY_CLEAR);
     assign engine_start[w] = need_beat && (pairs_taken == '0) && engine_active[w];
-    assign strobe_ok[w]    = engine_en && engine_active[w] && (state == ARRAY_RUN);
+    assign strobe_ok[w]    = en_ctl && engine_active[w] && (state == ARRAY_RUN);
 
     ptd_siso_engine #(
         .SUBWIN_IDX_W(SUBWIN_CNT_W)
@@ -298,7 +430,7 @@ module ptd_siso_array
         .cfg_poly_ff (poly_ff),
         .cfg_steps   (steps),
         .cfg_scale   (ctl.scale),
-        .en          (engine_en),
+        .en          (engine_en[w]),
         .start       (engine_start[w]),
         .alpha0      (alpha0[w]),
         .busy        (engine_busy[w]),
@@ -306,7 +438,7 @@ module ptd_siso_array
         .in_ls       (in_ls),
         .in_la       (in_la),
         .in_lp       (row_lp),
-        .in_addr     ({ext_rd.addr[2*w+1], ext_rd.addr[2*w]}),
+        .in_addr     ({beat_addr[beat_head][2*w+1], beat_addr[beat_head][2*w]}),
         .in_hd       (in_hd),
         .bend_req    (bend_req[w]),
         .bend_idx    (bend_idx[w]),
@@ -322,22 +454,6 @@ module ptd_siso_array
         .out_soft    (out_soft[w]),
         .out_flip    (out_flip[w])
     );
-
-    // Write lanes 2w and 2w + 1
-    assign out_pending[w] = out_valid[w] && engine_active[w] && (state == ARRAY_RUN);
-    assign write_fire[w]  = out_pending[w] && !write_held[w] && ext_wr.ready;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || (state != ARRAY_RUN)) write_held[w] <= 1'b0;
-      else write_held[w] <= (write_fire[w] || write_held[w]) && !engine_en;
-    end
-
-    for (genvar i = 0; i < 2; i++) begin : g_lane
-      assign ext_wr.valid[2*w+i] = out_pending[w] && !write_held[w];
-      assign ext_wr.addr[2*w+i] = out_addr[w][i];
-      assign ext_wr.entry[2*w+i] = out_entry[w][i];
-      assign ext_wr.soft_llr[2*w+i] = out_soft[w][i];
-    end
   end
 
   // ===========================================================================
@@ -375,7 +491,7 @@ module ptd_siso_array
       flips  <= '0;
     end else begin
       for (int w = 0; w < ENGINES; w++) begin
-        flip_q[2*w+:2] <= write_fire[w] ? out_flip[w] : 2'b00;
+        flip_q[2*w+:2] <= (out_take && engine_active[w]) ? out_flip[w] : 2'b00;
       end
       if (run_start) flips <= '0;
       else flips <= flips + FLIPS_W'($countones(flip_q));

@@ -21,6 +21,7 @@ module ptd_iter_ctrl_chk
     input logic    [HALF_W-1:0] half_limit,
     input logic                 draining,
     input logic                 job_switch,
+    input logic                 job_drop,
     input logic                 half_start,
     input logic    [HALF_W-1:0] half_index,
     input logic                 constituent,
@@ -58,6 +59,15 @@ module ptd_iter_ctrl_chk
   // ===========================================================================
   // Sequencing
   // ===========================================================================
+  a_drop_failed :
+  assert property (job_drop |=> job_out_valid && (job_out_job.status != ST_OK) &&
+                   job_out_job.setup_held)
+  else $error("FAIL: job_drop without a failed token that holds its set-up");
+
+  a_drop_alone :
+  assert property (job_drop |-> !job_switch && !half_start)
+  else $error("FAIL: job_drop together with a job switch or start");
+
   a_start_ready :
   assert property (half_start |-> siso_ready && !job_switch)
   else $error("FAIL: half-iteration started while the array was not ready");
@@ -208,6 +218,7 @@ bind ptd_iter_ctrl ptd_iter_ctrl_chk u_chk (
     .half_limit     (job.half_limit),
     .draining       (state == CTRL_DRAIN),
     .job_switch     (half.job_switch),
+    .job_drop       (half.job_drop),
     .half_start     (half.half_start),
     .half_index     (half.half_index),
     .constituent    (half.constituent),

@@ -22,6 +22,14 @@ module ptd_siso_array_chk
     input logic [ PAIR_CNT_W-1:0]               pairs,
     input logic [ PAIR_CNT_W-1:0]               pairs_taken,
     input logic                                 row_ok,
+    input logic                                 en_ctl,
+    input logic [    ENGINES-1:0]               engine_en,
+    input logic [    ENGINES-1:0]               engine_active,
+    input logic [    ENGINES-1:0]               out_valid,
+    input logic                                 beat_take,
+    input logic [            1:0]               beat_count,
+    input logic                                 held_push,
+    input logic [            1:0]               held_count,
     input logic [    ENGINES-1:0]               engine_busy,
     input logic [    ENGINES-1:0]               pool_read,
     input logic [    ENGINES-1:0][ENGINE_W-1:0] pool_read_bank,
@@ -123,8 +131,29 @@ module ptd_siso_array_chk
   else $error("FAIL: half-iteration ended with %0d of %0d beats", pairs_taken, pairs);
 
   a_row_before_beat :
-  assert property (array_run && ext_rd_valid && ext_rd_ready |-> row_ok)
-  else $error("FAIL: beat taken before its channel row arrived");
+  assert property (beat_take |-> row_ok && (beat_count != '0))
+  else $error("FAIL: engines took a beat before it or its channel row arrived");
+
+  // ===========================================================================
+  // Registered enable
+  // ===========================================================================
+  a_beat_room :
+  assert property (ext_rd_valid && ext_rd_ready |-> beat_count < 2'd2)
+  else $error("FAIL: beat accepted into a full buffer");
+
+  a_held_room :
+  assert property (held_push |-> held_count < 2'd2)
+  else $error("FAIL: output pair pushed into a full write buffer");
+
+  a_enable_copies :
+  assert property (engine_en == {ENGINES{en_ctl}})
+  else $error("FAIL: engine enable copies differ");
+
+  // The write buffer keeps one valid for every lane
+  a_engines_in_step :
+  assert property (array_run && en_ctl |->
+                   ((out_valid & engine_active) == '0) || ((out_valid & engine_active) == engine_active))
+  else $error("FAIL: active engines out of step, output valid %b", out_valid & engine_active);
 
   a_abandon_running :
   assert property (abandon |-> !array_idle || done)
@@ -195,6 +224,14 @@ bind ptd_siso_array ptd_siso_array_chk u_chk (
     .pairs          (pairs),
     .pairs_taken    (pairs_taken),
     .row_ok         (row_ok),
+    .en_ctl         (en_ctl),
+    .engine_en      (engine_en),
+    .engine_active  (engine_active),
+    .out_valid      (out_valid),
+    .beat_take      (beat_take),
+    .beat_count     (beat_count),
+    .held_push      (held_push),
+    .held_count     (held_count),
     .engine_busy    (engine_busy),
     .pool_read      (u_pool.read_pool),
     .pool_read_bank (u_pool.read_bank),

@@ -48,6 +48,8 @@ ARRAY_TB := $(ARRAY_DIR)/ptd_array_tb.sv
 ARRAY_TESTS := \
 	short:short:31:100:100:100:100:1 \
 	short_stall:short:32:55:70:40:60:0 \
+	write_stall:short:40:100:25:100:100:0 \
+	read_stall:short:41:30:100:100:100:0 \
 	stops:stops:33:100:100:100:100:1 \
 	stops_stall:stops:34:70:60:20:50:0 \
 	crc:crc:38:100:100:100:100:1 \

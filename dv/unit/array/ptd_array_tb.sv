@@ -16,19 +16,22 @@ module ptd_array_tb;
   // ===========================================================================
   // Clock, reset and run options
   // ===========================================================================
-  logic  clk;
-  logic  rst_n;
-  int    cycle;
-  int    watchdog_limit;
-  int    errors;
-  string path;
-  int    seed;
-  int    rd_percent;
-  int    wr_percent;
-  int    out_percent;
-  int    agu_percent;
-  int    rd_latency;
-  int    budget_check;
+  logic        clk;
+  logic        rst_n;
+  int          cycle;
+  int          watchdog_limit;
+  int          errors;
+  string       path;
+  int          seed;
+  int          rd_percent;
+  int          wr_percent;
+  int          out_percent;
+  int          agu_percent;
+  int          rd_latency;
+  int          budget_check;
+  int          trace;
+  logic  [1:0] half_busy;
+  logic        agu_shadow;
 
   initial begin
     clk = 1'b0;
@@ -220,6 +223,7 @@ module ptd_array_tb;
     token.out_addr = addr_t'({$urandom(), $urandom()});
     token.status   = status_e'(c.status);
     if (c.status != 0) token.err_field = 8'($urandom_range(1, 19));
+    token.setup_held = holds_setup(c);
     token.ch_half = 1'(c.ch_half);
     return token;
   endfunction
@@ -230,7 +234,6 @@ module ptd_array_tb;
   logic [CH_DATA_W-1:0]                ch_mem    [2] [CH_BANKS][CH_ROWS];
   logic [TAIL_LLRS-1:0][ LLR_IN_W-1:0] tail_mem  [2];
   logic [ CH_BANKS-1:0][CH_DATA_W-1:0] ch_data_q;
-  logic [          1:0]                half_busy;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < CH_BANKS; b++) begin
@@ -293,6 +296,12 @@ module ptd_array_tb;
   // ===========================================================================
   // Job source
   // ===========================================================================
+  // Good jobs and jobs that fail in the load stage have passed the interleaver
+  // set-up, which holds one job at a time
+  function automatic logic holds_setup(input job_case c);
+    return (c.status == 0) || (c.status == int'(ST_DMA_ERR));
+  endfunction
+
   // A token stays on job_in until taken. Between tokens valid drops only when
   // the next one is held back, so job_in never sees two updates in one cycle.
   task automatic send_jobs();
@@ -303,14 +312,19 @@ module ptd_array_tb;
     foreach (cases[n]) begin
       job_case c;
       int      delay;
+      logic    setup;
       c     = cases[n];
       delay = $urandom_range(0, 20);
-      if ((delay != 0) || ((c.status == 0) && (half_busy == 2'b11))) begin
+      setup = holds_setup(c);
+      if ((delay != 0) || ((c.status == 0) && (half_busy == 2'b11)) || (setup && agu_shadow)) begin
         job_in.valid <= 1'b0;
         job_in.job   <= job_t'({$urandom(), $urandom(), $urandom()});
         repeat (delay) @(posedge clk);
         if (c.status == 0) begin
           while (half_busy == 2'b11) @(posedge clk);
+        end
+        if (setup) begin
+          while (agu_shadow) @(posedge clk);
         end
       end
       if (trace != 0) $display("%0d: sending job %0d, halves %b", cycle, c.index, half_busy);
@@ -323,6 +337,7 @@ module ptd_array_tb;
       end else begin
         c.ch_half = $urandom_range(0, 1);
       end
+      if (setup) agu_shadow = 1'b1;
       c.token = make_token(c);
       job_in.valid <= 1'b1;
       job_in.job   <= c.token;
@@ -393,7 +408,8 @@ module ptd_array_tb;
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Plain always, because the initial block fills the same memories
+  always @(posedge clk) begin
     if (!rst_n) begin
       ext_wr.ready  <= 1'b1;
       write_pending <= 0;
@@ -425,10 +441,25 @@ module ptd_array_tb;
     end
   end
 
+  // Interleaver set-up, taken by send_jobs as it offers a token that holds
+  // one, and freed by a job switch or a drop. The set is blocking and the
+  // clear is not, so send_jobs never sees a stale free set-up.
+  logic agu_prepared;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) half.agu_ready <= 1'b0;
-    else half.agu_ready <= ($urandom_range(0, 99) < agu_percent);
+    if (!rst_n) agu_prepared <= 1'b0;
+    else agu_prepared <= ($urandom_range(0, 99) < agu_percent);
   end
+
+  always @(posedge clk) begin
+    if (!rst_n || half.job_switch || half.job_drop) agu_shadow <= 1'b0;
+  end
+
+  a_drop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) half.job_drop |-> agu_shadow)
+  else $error("FAIL: job_drop with no set-up held");
+
+  assign half.agu_ready = agu_shadow && agu_prepared;
 
   // Each switch moves the next loaded job into the array
   initial begin
@@ -450,8 +481,6 @@ module ptd_array_tb;
   end
 
   // Event trace for debugging (+trace)
-  int trace;
-
   always_ff @(posedge clk) begin
     if ((trace != 0) && rst_n) begin
       if (half.job_switch) $display("%0d: job switch", cycle);
@@ -651,6 +680,7 @@ module ptd_array_tb;
 
     errors    = 0;
     half_busy = '0;
+    agu_shadow = 1'b0;
     for (int a = 0; a < K_MAX; a++) begin
       ext_mem[a]     = ext_entry_t'($urandom());
       hd_mem[0][a]   = 1'($urandom());
@@ -676,6 +706,10 @@ module ptd_array_tb;
     repeat (20) @(posedge clk);
     if (decode_order.size() != 0) begin
       $display("FAIL: %0d loaded jobs never decoded", decode_order.size());
+      errors++;
+    end
+    if (agu_shadow) begin
+      $display("FAIL: interleaver set-up never freed");
       errors++;
     end
     if (half_busy != '0) begin
