@@ -63,7 +63,7 @@ elab-minimal:
 # =============================================================================
 # Every target in TESTS runs; a failure of one listed in dv/tests/known_fail.txt
 # is reported as XFAIL and does not fail the run
-TESTS := test-regs test-ram test-siso test-dma test-derm test-array test-enc test-agu test-perm
+TESTS := test-regs test-ram test-siso test-dma test-derm test-array test-enc test-agu test-perm test-jq test-model test-top
 
 include dv/unit/siso/siso.mk
 include dv/unit/dma/dma.mk
@@ -72,6 +72,10 @@ include dv/unit/array/array.mk
 include dv/unit/enc/enc.mk
 include dv/unit/agu/agu.mk
 include dv/unit/perm/perm.mk
+include dv/unit/jq/jq.mk
+include dv/model/model.mk
+include dv/tb/tb.mk
+include formal/formal.mk
 
 test:
 	@mkdir -p $(BUILD)

@@ -175,7 +175,9 @@ module ptd_dma_rd
       .count    (ar_count)
   );
 
-  assign m_axi_arvalid = !ar_empty;
+  // Valid and ready are gated by rst_n because the queue state is unknown
+  // until the first reset edge.
+  assign m_axi_arvalid = rst_n && !ar_empty;
   assign m_axi_arid    = ar_head.id;
   assign m_axi_araddr  = ar_head.addr;
   assign m_axi_arlen   = ar_head.len;
@@ -221,7 +223,7 @@ module ptd_dma_rd
     end
   end
 
-  assign m_axi_rready = rready_q;
+  assign m_axi_rready = rst_n && rready_q;
 
   // ===========================================================================
   // Lookup

@@ -186,7 +186,9 @@ module ptd_dma_wr
       .count    (aw_count)
   );
 
-  assign m_axi_awvalid = !aw_empty;
+  // Valid and ready are gated by rst_n because the queue state is unknown
+  // until the first reset edge.
+  assign m_axi_awvalid = rst_n && !aw_empty;
   assign m_axi_awid    = AXI_ID_W'(aw_head.client);
   assign m_axi_awaddr  = aw_head.addr;
   assign m_axi_awlen   = aw_head.len;
@@ -403,7 +405,7 @@ module ptd_dma_wr
       .count    (w_count)
   );
 
-  assign m_axi_wvalid = !w_empty;
+  assign m_axi_wvalid = rst_n && !w_empty;
   assign m_axi_wdata  = w_head.data;
   assign m_axi_wstrb  = w_head.strb;
   assign m_axi_wlast  = w_head.last;
@@ -431,6 +433,6 @@ module ptd_dma_wr
     end
   end
 
-  assign m_axi_bready = bready_q;
+  assign m_axi_bready = rst_n && bready_q;
 
 endmodule
