@@ -64,7 +64,11 @@ last write of the current job has landed. Every resource is released when the
 token leaves the stage that holds it, whatever the job's status.
 
 Encode jobs take their own path through ``ptd_encoder`` and
-``ptd_rate_match``. Completions of both paths meet in the job queue, which
+``ptd_rate_match``, in four overlapping stages (input load, encode, rate
+match, write). The input bits and the circular buffer are double-buffered, and
+two copies of the input bits, banked by address mod 8, serve the 16 lanes of
+the second constituent without conflict for every K. The rate matcher scans
+64 positions per cycle. Completions of both paths meet in the job queue, which
 writes the records to the shared completion ring in the order the tokens
 return.
 
@@ -131,7 +135,10 @@ half-iteration's factor, rounded and saturated to 7 bits.
 --------------
 
 ``ptd_siso_array`` holds the eight engines, their channel row buffers, the
-pooled boundary-metric store and the tail unit. Engine w reads one row per
+pooled boundary-metric store and the tail unit. A two-entry buffer on the
+extrinsic read input and another on the write output let the engines' enable
+be decided one cycle ahead, so every engine sees a registered enable of its
+own instead of a handshake that fans out to about 3,300 flops per engine. Engine w reads one row per
 field every 16 cycles from its window's banks. The boundary stores of the
 engines form one pool of 24 entries per engine and constituent, and window w
 uses the entries of engines w·8/M to (w+1)·8/M - 1 by sub-window index. The
@@ -143,23 +150,33 @@ w reads them at its end.
 -----------------------------------
 
 ``ptd_agu`` produces 16 addresses per cycle. In QPP mode each lane runs the
-step-2 recursion, and the window start values come from a stride-S recursion
-on a serial modular multiplier during the set-up stage. In table mode the
+step-2 recursion. Because K = M·S, the window start values reduce to
+pi(wS) = S·((f1·w + f2·w²·S) mod M), which needs only 3-bit residues, so they
+are ready within 30 cycles of set-up without a multiplier. In table mode the
 addresses come from the table RAM, which is loaded and checked for range and
-duplicates during set-up.
+duplicates during set-up. The table RAM has two slots, so a table job can load
+while the previous table job decodes. The geometry of the next job (K, table
+mode and the first pair of each bank) travels to the network on its own fields
+of the address interface and is taken at the job switch.
 
-``ptd_perm_net`` maps each address to a bank, sub-bank and row by comparators
-against precomputed multiples and moves reads and writes through 8x8
-crossbars for each parity. In table mode, collisions wait in a conflict queue
-and the array stalls until every read of a cycle has been served.
+``ptd_perm_net`` maps each address to a bank, sub-bank and row with seven
+comparisons and one subtraction, and moves reads and writes through 16x16
+crossbars, so any lane reaches any sub-bank. In table mode, collisions are
+served one access per sub-bank per cycle and the array waits for the beat.
 ``ptd_ext_store`` holds the 16 extrinsic sub-banks, the two hard-decision sets
-and, in builds with soft output, the two soft-output sets.
+and, in builds with soft output, the two soft-output sets. The hard-decision
+sets are flops sliced by sub-bank, so each slice takes at most one write per
+cycle, and a natural-order 64-bit word is assembled by a group select and a
+bank select. Each set keeps the geometry of the job that wrote it, because the
+output stage reads it after the next job has switched in.
 
 6.4 Iteration control
 ---------------------
 
 ``ptd_iter_ctrl`` starts each half-iteration after the last write of the one
-before, because interleaved reads can touch any address. It counts sign flips
+before, because interleaved reads can touch any address. A token that failed
+after set-up is passed on with a ``job_drop`` pulse, which frees the set-up
+shadow that the AGU holds for it. It counts sign flips
 for the stability stop and checks the CRC of the previous half-iteration's
 decisions at 64 bits per cycle while the next half-iteration runs. A
 hard-decision set handed to the output stage stays reserved until the output
