@@ -12,35 +12,35 @@ interface ptd_csr_if;
   localparam int unsigned RINGS = 2;
 
   // descriptor rings, indexed by ring_e
-  addr_t     [RINGS-1:0]                  ring_base;
-  logic      [RINGS-1:0][RING_LOG2_W-1:0] ring_size;
-  logic      [RINGS-1:0]                  ring_enable;
-  ring_idx_t [RINGS-1:0]                  ring_prod;
-  ring_idx_t [RINGS-1:0]                  ring_cons;
-  logic      [RINGS-1:0]                  ring_reset;
+  addr_t     [         RINGS-1:0]                  ring_base;
+  logic      [         RINGS-1:0][RING_LOG2_W-1:0] ring_size;
+  logic      [         RINGS-1:0]                  ring_enable;
+  ring_idx_t [         RINGS-1:0]                  ring_prod;
+  ring_idx_t [         RINGS-1:0]                  ring_cons;
+  logic      [         RINGS-1:0]                  ring_reset;
 
   // completion ring
-  addr_t                  cpl_base;
-  logic [RING_LOG2_W-1:0] cpl_size;
-  ring_idx_t              cpl_prod;
-  ring_idx_t              cpl_cons;
-  logic                   cpl_cons_write;
-  logic                   cpl_reset;
+  addr_t                                           cpl_base;
+  logic      [   RING_LOG2_W-1:0]                  cpl_size;
+  ring_idx_t                                       cpl_prod;
+  ring_idx_t                                       cpl_cons;
+  logic                                            cpl_cons_write;
+  logic                                            cpl_reset;
 
   // interrupts
-  logic [IRQ_CAUSES-1:0]     irq_status;
-  logic [IRQ_CAUSES-1:0]     irq_mask;
-  logic [IRQ_CAUSES-2:0]     irq_clear;
-  logic [COAL_COUNT_W-1:0]   coal_count;
-  logic [COAL_TIMEOUT_W-1:0] coal_timeout;
+  logic      [    IRQ_CAUSES-1:0]                  irq_status;
+  logic      [    IRQ_CAUSES-1:0]                  irq_mask;
+  logic      [    IRQ_CAUSES-2:0]                  irq_clear;
+  logic      [  COAL_COUNT_W-1:0]                  coal_count;
+  logic      [COAL_TIMEOUT_W-1:0]                  coal_timeout;
 
   // completion-record write error
-  logic       cpl_err_valid;
-  logic [1:0] cpl_err_resp;
-  ring_idx_t  cpl_err_index;
-  logic       cpl_err_clear;
+  logic                                            cpl_err_valid;
+  logic      [               1:0]                  cpl_err_resp;
+  ring_idx_t                                       cpl_err_index;
+  logic                                            cpl_err_clear;
 
-  logic busy;
+  logic                                            busy;
 
   modport csr(
       output ring_base,

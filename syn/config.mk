@@ -8,9 +8,11 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 PTD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 PTD_FILES := $(shell sed -n 's|^rtl/|$(PTD_ROOT)/rtl/|p' $(PTD_ROOT)/rtl/ptd_default.f)
 
+# Flat-port wrappers for units with interface ports come in by PTD_EXTRA_FILES
 export VERILOG_FILES = $(PTD_FILES) \
                        $(PTD_ROOT)/rtl/asap7/ptd_ram_sp_asap7.sv \
-                       $(PTD_ROOT)/rtl/asap7/ptd_ram_1r1w_asap7.sv
+                       $(PTD_ROOT)/rtl/asap7/ptd_ram_1r1w_asap7.sv \
+                       $(PTD_EXTRA_FILES)
 export VERILOG_DEFINES = -DPTD_ASAP7_MACROS
 export SDC_FILE = $(PTD_ROOT)/syn/constraint.sdc
 

@@ -1,0 +1,578 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_case.py : testbench case files from a case definition
+# =============================================================================
+
+import argparse
+import hashlib
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ptd_model import crc, encoder, job, ratematch  # noqa: E402
+from ptd_model.decoder import resolve_windows  # noqa: E402
+from ptd_model.qpp import qpp_coefficients, qpp_permutation  # noqa: E402
+
+# =============================================================================
+# Registers
+# =============================================================================
+
+REG_DEC_BASE_LO  = 0x020
+REG_DEC_BASE_HI  = 0x024
+REG_DEC_SIZE     = 0x028
+REG_DEC_CTRL     = 0x02C
+REG_DEC_PROD     = 0x030
+REG_ENC_BASE_LO  = 0x040
+REG_ENC_BASE_HI  = 0x044
+REG_ENC_SIZE     = 0x048
+REG_ENC_CTRL     = 0x04C
+REG_ENC_PROD     = 0x050
+REG_CPL_BASE_LO  = 0x060
+REG_CPL_BASE_HI  = 0x064
+REG_CPL_SIZE     = 0x068
+REG_CPL_CONS     = 0x074
+REG_IRQ_MASK     = 0x084
+REG_COAL_COUNT   = 0x088
+REG_COAL_TIMEOUT = 0x08C
+
+RING_REGS = {
+    job.RING_DEC: (REG_DEC_BASE_LO, REG_DEC_BASE_HI, REG_DEC_SIZE, REG_DEC_CTRL, REG_DEC_PROD),
+    job.RING_ENC: (REG_ENC_BASE_LO, REG_ENC_BASE_HI, REG_ENC_SIZE, REG_ENC_CTRL, REG_ENC_PROD),
+}
+
+RESP_CODES = {"SLVERR": job.RESP_SLVERR, "DECERR": job.RESP_DECERR}
+RESP_NAMES = {code: name for name, code in RESP_CODES.items()}
+
+CRC24_POLY  = 0x864CFB
+GUARD_BYTES = 64
+SLOT_BITS   = 20
+ADDR_LIMIT  = 1 << 40
+LINE_BYTES  = 64
+
+# =============================================================================
+# Defaults
+# =============================================================================
+
+DECODE_DEFAULTS = dict(
+    op=job.OP_DECODE, k=40, windows=0, memory=3, ilv_mode=0, poly_fb=0xD, poly_ff=0xB,
+    harq_mode=0, soft_out=1, in_shift=0, dec_shift=0, k0=0, punct_mask=1, punct_period=1,
+    half_limit=16, min_half=0, stab_en=0, crc_len=0, crc_poly=0, scale=12,
+)
+
+ENCODE_DEFAULTS = dict(
+    op=job.OP_ENCODE, k=40, memory=3, ilv_mode=0, poly_fb=0xD, poly_ff=0xB,
+    k0=0, punct_mask=1, punct_period=1,
+)
+
+CASE_DEFAULTS = dict(
+    ebn0_db=1.5, llr_gain=4.0, dec_ring=4, enc_ring=2, cpl_ring=0,
+    coal_count=1, coal_timeout=0, irq_mask=0xF,
+    build=dict(job.FULL_BUILD),
+)
+
+
+def seed_of(text):
+    return int.from_bytes(hashlib.sha256(str(text).encode()).digest()[:8], "little")
+
+
+# =============================================================================
+# Address allocation
+# =============================================================================
+
+class Allocator:
+    """Random buffer placement, one 1 MiB slot per buffer below 2^40."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.slots = {0}
+
+    def take(self, size, align=1):
+        while True:
+            slot = int(self.rng.integers(1, ADDR_LIMIT >> SLOT_BITS))
+            if slot not in self.slots:
+                self.slots.add(slot)
+                break
+        room = (1 << SLOT_BITS) - size - 4 * GUARD_BYTES
+        offset = GUARD_BYTES + int(self.rng.integers(0, room))
+        offset -= offset % align
+        return (slot << SLOT_BITS) + offset
+
+
+# =============================================================================
+# Case state
+# =============================================================================
+
+class Case:
+    def __init__(self, definition):
+        self.defn = {**CASE_DEFAULTS, **definition}
+        self.name = self.defn["name"]
+        self.seed = seed_of(self.defn.get("seed", self.name))
+        self.rng = np.random.default_rng(self.seed)
+        self.alloc = Allocator(self.rng)
+        self.build = {**job.FULL_BUILD, **{k: bool(v) for k, v in self.defn["build"].items()}}
+        self.mem = job.Memory()
+        self.undefined = job.Memory()
+        self.preload = []
+        self.checked = []
+        self.harq_buffers = {}
+        self.info_bits = {}
+
+    # memory images
+    def load(self, addr, data, checked=False):
+        if isinstance(data, bytes):
+            data = np.frombuffer(data, dtype=np.uint8)
+        data = np.asarray(data, dtype=np.uint8)
+        self.mem.write(addr, data)
+        self.preload.append((addr, data))
+        if checked:
+            self.checked.append((addr, len(data)))
+
+    def output_buffer(self, size, align=1):
+        """Output buffer with guard bytes, all preloaded with noise."""
+        addr = self.alloc.take(size, align)
+        noise = self.rng.integers(0, 256, size + 2 * GUARD_BYTES, dtype=np.uint8)
+        self.load(addr - GUARD_BYTES, noise, checked=True)
+        return addr
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+
+def channel_llrs(rng, tx, k, e, ebn0_db, gain):
+    """8-bit LLRs of BPSK over AWGN: round(gain * 2 y / sigma^2)."""
+    rate = k / e
+    sigma = np.sqrt(1.0 / (2.0 * rate * 10.0 ** (ebn0_db / 10.0)))
+    y = 1.0 - 2.0 * np.asarray(tx, dtype=np.float64) + sigma * rng.standard_normal(len(tx))
+    return np.clip(np.round(gain * 2.0 * y / sigma ** 2), -128, 127).astype(np.int64)
+
+
+def one_bank_table(k, windows):
+    """Table that sends every window to the same bank, and sub-bank, at each step."""
+    steps = k // windows
+    group = steps // windows
+    pi = np.empty(k, dtype=np.int64)
+    for bank in range(windows):
+        local = np.arange(bank * steps, (bank + 1) * steps)
+        targets = np.concatenate([local[local % 2 == 0], local[local % 2 == 1]])
+        for t in range(group):
+            for w in range(windows):
+                pi[w * steps + bank * group + t] = targets[t * windows + w]
+    return pi
+
+
+def make_table(kind, rng, k, d):
+    if kind == "qpp":
+        return qpp_permutation(k, *qpp_coefficients(k))
+    if kind == "random":
+        return rng.permutation(k)
+    if kind == "one_bank":
+        return one_bank_table(k, resolve_windows(k, d.get("windows", 0)))
+    pi = rng.permutation(k)
+    if kind == "duplicate":
+        pi[int(rng.integers(1, k))] = pi[0]
+    elif kind == "range":
+        pi[int(rng.integers(0, k))] = k
+    elif kind == "high_bit":
+        pi[int(rng.integers(0, k))] |= 0x8000
+    else:
+        raise ValueError(f"unknown table kind {kind}")
+    return pi
+
+
+def descriptor_fields(spec, ring):
+    d = dict(DECODE_DEFAULTS if ring == job.RING_DEC else ENCODE_DEFAULTS)
+    names = job_field_names()
+    d.update({key: as_int(spec[key]) for key in spec if key in names})
+    k, m = d["k"], d["memory"]
+    if "f1" not in d or "f2" not in d:
+        f1, f2 = qpp_coefficients(k) if k % 8 == 0 and 40 <= k <= 6144 else (3, 10)
+        d.setdefault("f1", f1)
+        d.setdefault("f2", f2)
+    d.setdefault("e", ratematch.ncb_of(k, m))
+    scale = d.get("scale", 12)
+    d["scale"] = list(scale) + [scale[-1]] * (32 - len(scale)) if isinstance(scale, list) else [scale] * 32
+    if spec.get("crc") and "crc_len" not in spec:
+        d["crc_len"], d["crc_poly"] = 24, CRC24_POLY
+    return d
+
+
+def as_int(value):
+    if isinstance(value, str):
+        return int(value, 0)
+    if isinstance(value, list):
+        return [as_int(v) for v in value]
+    return value
+
+
+def job_field_names():
+    return {name for name, *_ in job.DESC_FIELDS} | {"scale"}
+
+
+def build_job(case, spec, number):
+    rng = case.rng
+    ring = job.RING_ENC if spec.get("ring", "dec") == "enc" else job.RING_DEC
+    d = descriptor_fields(spec, ring)
+    d.setdefault("tag", int(rng.integers(0, 1 << 32)))
+    k, m, e = d["k"], d["memory"], d["e"]
+    ncb = ratematch.ncb_of(k, m)
+    info = dict(number=number, ring=ring, spec=spec, faults=[])
+
+    # information bits, shared by jobs on one HARQ buffer
+    share = spec.get("harq_buffer")
+    if share is not None and share in case.info_bits:
+        bits = case.info_bits[share]
+    elif d.get("crc_len") and spec.get("crc", True):
+        payload = rng.integers(0, 2, k - d["crc_len"])
+        bits = np.array(crc.crc_attach(payload, d["crc_len"], d["crc_poly"]), dtype=np.uint8)
+    else:
+        bits = rng.integers(0, 2, k).astype(np.uint8)
+    if share is not None:
+        case.info_bits.setdefault(share, bits)
+
+    # interleaver
+    pi = qpp_permutation(k, d["f1"], d["f2"])
+    if "table" in spec:
+        d["ilv_mode"] = spec.get("ilv_mode", 1)
+        table = make_table(spec["table"], rng, k, d)
+        d["table_addr"] = case.alloc.take(2 * k)
+        case.load(d["table_addr"], table.astype("<u2").view(np.uint8))
+        if spec["table"] in ("qpp", "random", "one_bank"):
+            pi = table
+    elif d["ilv_mode"]:
+        d["table_addr"] = case.alloc.take(2 * k)
+
+    if ring == job.RING_ENC:
+        d["in_addr"] = case.alloc.take(k // 8)
+        case.load(d["in_addr"], job.pack_bits(bits))
+        d["out_addr"] = case.output_buffer(-(-e // 8))
+    else:
+        w = encoder.circular_buffer(bits, k, m, d["poly_fb"], d["poly_ff"], pi)
+        tx = ratematch.rate_match(w, k, m, d["k0"], d["punct_mask"], d["punct_period"], e)
+        kind = spec.get("llrs", "awgn")
+        if kind == "zero":
+            llrs = np.zeros(e, dtype=np.int64)
+        elif kind == "extreme":
+            llrs = rng.choice([-128, -127, 127, -100, 100], e)
+        else:
+            llrs = channel_llrs(rng, tx, k, e, spec.get("ebn0_db", case.defn["ebn0_db"]),
+                                spec.get("llr_gain", case.defn["llr_gain"]))
+        d["in_addr"] = case.alloc.take(e)
+        case.load(d["in_addr"], llrs.astype(np.int8).view(np.uint8))
+        d["out_addr"] = case.output_buffer(k // 8)
+        d["soft_addr"] = case.output_buffer(k) if d["soft_out"] else case.alloc.take(k)
+
+        # HARQ buffer, preloaded with an earlier transmission when combined first
+        if share is None and d["harq_mode"]:
+            share = f"job{number}"
+        if share is not None:
+            if share not in case.harq_buffers:
+                addr = case.output_buffer(ncb)
+                if spec.get("harq_init", "previous") == "previous":
+                    prev_tx = ratematch.rate_match(w, k, m, 0, 1, 1, ncb)
+                    prev = channel_llrs(rng, prev_tx, k, ncb, case.defn["ebn0_db"], case.defn["llr_gain"])
+                    case.mem.write(addr, prev.astype(np.int8).view(np.uint8))
+                    case.preload.append((addr, prev.astype(np.int8).view(np.uint8)))
+                case.harq_buffers[share] = addr
+            d["harq_addr"] = case.harq_buffers[share]
+        else:
+            d["harq_addr"] = case.alloc.take(ncb)
+
+    # unused addresses still point somewhere harmless
+    for name in ("in_addr", "harq_addr", "table_addr", "out_addr", "soft_addr"):
+        if name not in d:
+            d[name] = case.alloc.take(4096)
+
+    # field overrides for the parameter checks
+    for name, value in spec.get("override", {}).items():
+        d[name] = as_int(value)
+        if name == "scale":
+            d[name] = d[name] + [d[name][-1]] * (32 - len(d[name]))
+    for name, bit in spec.get("addr_high", {}).items():
+        d[name] |= 1 << bit
+
+    info["faults"] = list(spec.get("faults", []))
+    info["fields"] = d
+    info["bits"] = bits
+    return info
+
+
+def fault_range(info, fault):
+    d = info["fields"]
+    k, m, e = d["k"], d["memory"], d["e"]
+    buffers = {
+        "in":      (d["in_addr"], e if info["ring"] == job.RING_DEC else k // 8),
+        "harq_rd": (d.get("harq_addr", 0), ratematch.ncb_of(k, m)),
+        "harq_wr": (d.get("harq_addr", 0), ratematch.ncb_of(k, m)),
+        "table":   (d.get("table_addr", 0), 2 * k),
+        "out":     (d["out_addr"], k // 8 if info["ring"] == job.RING_DEC else -(-e // 8)),
+        "soft":    (d.get("soft_addr", 0), k),
+    }
+    addr, length = buffers[fault["on"]]
+    middle = addr + int(fault.get("at", 0.5) * (length - 1))
+    lo = middle - middle % job.BEAT_BYTES
+    return lo, lo + job.BEAT_BYTES
+
+
+# =============================================================================
+# Case assembly
+# =============================================================================
+
+def ring_log2(count, minimum):
+    size = minimum
+    while (1 << size) <= count:
+        size += 1
+    return size
+
+
+def generate(definition, outdir):
+    case = Case(definition)
+    defn = case.defn
+    specs = [{**defn.get("defaults", {}), **spec} for spec in defn["jobs"]]
+    ring_of = [job.RING_ENC if spec.get("ring", "dec") == "enc" else job.RING_DEC for spec in specs]
+
+    # rings sized to hold every distinct descriptor unless the case fixes them
+    sizes = {}
+    for ring, key in ((job.RING_DEC, "dec"), (job.RING_ENC, "enc")):
+        distinct = sum(1 for n, spec in enumerate(specs) if ring_of[n] == ring and not spec.get("again"))
+        sizes[ring] = defn.get(f"{key}_ring_log2") or ring_log2(distinct, defn[f"{key}_ring"])
+    cpl_log2 = defn.get("cpl_ring_log2") or ring_log2(len(specs), max(1, defn["cpl_ring"]))
+
+    # A slot can only be reused by the descriptor already in it, because the
+    # setup commands cannot write memory.
+    jobs = []
+    per_ring = {job.RING_DEC: [], job.RING_ENC: []}
+    for n, spec in enumerate(specs):
+        ring = ring_of[n]
+        position = len(per_ring[ring])
+        if spec.get("again"):
+            earlier = per_ring[ring][position - (1 << sizes[ring])]
+            info = dict(earlier, number=n, spec=spec, faults=[], again=True)
+        else:
+            if position >= 1 << sizes[ring]:
+                raise ValueError(f"job {n} needs a new descriptor in a reused ring slot")
+            info = build_job(case, spec, n)
+        info["index"] = position % (1 << sizes[ring])
+        jobs.append(info)
+        per_ring[ring].append(info)
+
+    bases = {ring: case.alloc.take(job.DESC_BYTES << sizes[ring], 128) for ring in sizes}
+    cpl_base = case.alloc.take(job.CPL_BYTES << cpl_log2, 32)
+    for info in jobs:
+        info["slot"] = bases[info["ring"]] + job.DESC_BYTES * info["index"]
+        if not info.get("again"):
+            case.load(info["slot"], job.pack_descriptor(info["fields"]))
+
+    # injected errors
+    errors = []
+    for info in jobs:
+        for fault in info["faults"]:
+            resp = RESP_CODES[fault.get("resp", "SLVERR")]
+            if fault["on"] == "desc":
+                lo, hi, kind = info["slot"], info["slot"] + job.DESC_BYTES, "ERR_RD"
+            elif fault["on"] == "cpl":
+                slot = cpl_base + job.CPL_BYTES * fault["record"]
+                lo, hi, kind = slot, slot + job.CPL_BYTES, "ERR_WR"
+            else:
+                lo, hi = fault_range(info, fault)
+                kind = "ERR_WR" if fault["on"] in ("harq_wr", "out", "soft") else "ERR_RD"
+            errors.append((kind, lo, hi, resp))
+            if kind == "ERR_RD":
+                case.mem.read_errors.append((lo, hi, resp))
+            elif fault["on"] != "cpl":
+                case.mem.write_errors.append((lo, hi, resp))
+
+    # run the jobs ring by ring, each ring in order
+    results = {job.RING_DEC: [], job.RING_ENC: []}
+    for ring, infos in per_ring.items():
+        for info in infos:
+            resp = case.mem.read_response(info["slot"], job.DESC_BYTES)
+            if resp:
+                result = job.fetch_error(ring, info["index"], resp)
+            else:
+                fields = job.unpack_descriptor(case.mem.read(info["slot"], job.DESC_BYTES))
+                run = job.decode_job if ring == job.RING_DEC else job.encode_job
+                result = run(fields, case.mem, info["index"], case.build)
+            for addr, data in result.writes:
+                case.mem.write(addr, data)
+                case.undefined.write(addr, np.zeros(len(data), dtype=np.uint8))
+            for addr, length in result.undefined:
+                case.undefined.write(addr, np.ones(length, dtype=np.uint8))
+            info["result"] = result
+            results[ring].append(result)
+
+    os.makedirs(outdir, exist_ok=True)
+    write_hex(os.path.join(outdir, "mem.hex"), merge(case.preload))
+    write_expect(os.path.join(outdir, "expect.hex"), case)
+    write_cpl(os.path.join(outdir, "cpl.txt"), results)
+    write_setup(os.path.join(outdir, "setup.txt"), case, jobs, sizes, bases, cpl_log2, cpl_base, errors)
+    write_info(os.path.join(outdir, "info.txt"), case, jobs, sizes, cpl_log2)
+    return case, jobs
+
+
+# =============================================================================
+# Output files
+# =============================================================================
+
+def merge(regions):
+    """Later regions win where they overlap."""
+    image = job.Memory()
+    spans = []
+    for addr, data in regions:
+        image.write(addr, data)
+        spans.append((addr, addr + len(data)))
+    spans.sort()
+    merged = []
+    for lo, hi in spans:
+        if merged and lo <= merged[-1][1]:
+            merged[-1][1] = max(merged[-1][1], hi)
+        else:
+            merged.append([lo, hi])
+    return [(lo, image.read(lo, hi - lo)) for lo, hi in merged]
+
+
+def hex_lines(addr, data):
+    for pos in range(0, len(data), LINE_BYTES):
+        chunk = bytes(data[pos:pos + LINE_BYTES])
+        yield f"{addr + pos:012x} {chunk.hex()}"
+
+
+def write_hex(path, regions):
+    with open(path, "w") as out:
+        for addr, data in regions:
+            for line in hex_lines(addr, data):
+                out.write(line + "\n")
+
+
+def write_expect(path, case):
+    regions = []
+    for addr, data in merge([(a, np.zeros(n, np.uint8)) for a, n in case.checked]):
+        length = len(data)
+        content = case.mem.read(addr, length)
+        undefined = case.undefined.read(addr, length)
+        pos = 0
+        while pos < length:
+            if undefined[pos]:
+                pos += 1
+                continue
+            end = pos
+            while end < length and not undefined[end]:
+                end += 1
+            regions.append((addr + pos, content[pos:end]))
+            pos = end
+    write_hex(path, regions)
+
+
+def write_cpl(path, results):
+    with open(path, "w") as out:
+        for ring in (job.RING_DEC, job.RING_ENC):
+            for result in results[ring]:
+                out.write(f"{ring} {result.record(phase=0).hex()}\n")
+
+
+def write_setup(path, case, jobs, sizes, bases, cpl_log2, cpl_base, errors):
+    defn = case.defn
+    build = " ".join(f"{name.upper()}_EN={int(on)}" for name, on in case.build.items())
+    lines = [f"# case {case.name}, build {build}", "# completion ring"]
+    lines += [f"W {REG_CPL_BASE_LO:03x} {cpl_base & 0xFFFFFFFF:08x}",
+              f"W {REG_CPL_BASE_HI:03x} {cpl_base >> 32:08x}",
+              f"W {REG_CPL_SIZE:03x} {cpl_log2:08x}"]
+    for ring, label in ((job.RING_DEC, "decode ring"), (job.RING_ENC, "encode ring")):
+        base_lo, base_hi, size, _, _ = RING_REGS[ring]
+        lines += [f"# {label}",
+                  f"W {base_lo:03x} {bases[ring] & 0xFFFFFFFF:08x}",
+                  f"W {base_hi:03x} {bases[ring] >> 32:08x}",
+                  f"W {size:03x} {sizes[ring]:08x}"]
+    lines += ["# interrupts",
+              f"W {REG_COAL_COUNT:03x} {defn['coal_count']:08x}",
+              f"W {REG_COAL_TIMEOUT:03x} {defn['coal_timeout']:08x}",
+              f"W {REG_IRQ_MASK:03x} {defn['irq_mask']:08x}"]
+    if errors:
+        lines.append("# injected errors")
+        for kind, lo, hi, resp in errors:
+            lines.append(f"{kind} {lo:012x} {hi:012x} {RESP_NAMES[resp]}")
+
+    # enables, then doorbells in the order the case asks for
+    lines += ["# enables",
+              f"W {RING_REGS[job.RING_DEC][3]:03x} 00000001",
+              f"W {RING_REGS[job.RING_ENC][3]:03x} 00000001",
+              "# doorbells"]
+    produced = {job.RING_DEC: 0, job.RING_ENC: 0}
+    written = dict(produced)
+
+    def doorbells():
+        for ring in (job.RING_DEC, job.RING_ENC):
+            if produced[ring] != written[ring]:
+                lines.append(f"W {RING_REGS[ring][4]:03x} {produced[ring] % (1 << sizes[ring]):08x}")
+                written[ring] = produced[ring]
+
+    for submitted, info in enumerate(jobs, start=1):
+        produced[info["ring"]] += 1
+        if defn.get("doorbell", "each") == "each":
+            doorbells()
+        if info["spec"].get("wait_after"):
+            doorbells()
+            lines += [f"WAIT {submitted}", f"W {REG_CPL_CONS:03x} {submitted % (1 << cpl_log2):08x}"]
+    doorbells()
+    if not jobs[-1]["spec"].get("wait_after"):
+        lines += ["# drain", f"WAIT {len(jobs)}",
+                  f"W {REG_CPL_CONS:03x} {len(jobs) % (1 << cpl_log2):08x}"]
+    with open(path, "w") as out:
+        out.write("\n".join(lines) + "\n")
+
+
+STATUS_NAMES = ["OK", "BAD_FIELD", "UNSUPPORTED", "BAD_TABLE", "DMA_ERR", "FETCH_ERR"]
+
+
+def write_info(path, case, jobs, sizes, cpl_log2):
+    defn = case.defn
+    build = " ".join(f"{name.upper()}_EN={int(on)}" for name, on in case.build.items())
+    lines = [
+        f"case {case.name}",
+        f"seed {defn.get('seed', case.name)} = {case.seed}",
+        f"build {build}",
+        f"rings decode 2^{sizes[job.RING_DEC]} encode 2^{sizes[job.RING_ENC]} completion 2^{cpl_log2}",
+        f"llr quantisation: LLR = clip(round(gain * 2 y / sigma^2), -128, 127), BPSK 0 -> +1, "
+        f"sigma^2 = 1 / (2 (K/E) Eb/N0), default Eb/N0 {defn['ebn0_db']} dB, gain {defn['llr_gain']}",
+        "",
+        "job ring index tag       K     M  m fb ff ilv E     k0    harq soft half crc  "
+        "status      detail used stop flips",
+    ]
+    for info in jobs:
+        d = info["fields"]
+        r = info["result"]
+        windows = resolve_windows(d["k"], d.get("windows", 0)) if info["ring"] == job.RING_DEC else 0
+        lines.append(
+            f"{info['number']:<3} {info['ring']:<4} {info['index']:<5} {d['tag']:08x}  "
+            f"{d['k']:<5} {windows:<2} {d['memory']:<2} {d['poly_fb']:x}  {d['poly_ff']:x}  "
+            f"{d['ilv_mode']:<3} {d['e']:<5} {d['k0']:<5} {d.get('harq_mode', 0):<4} "
+            f"{d.get('soft_out', 0):<4} {d.get('half_limit', 0):<4} {d.get('crc_len', 0):<4} "
+            f"{STATUS_NAMES[r.status]:<11} {r.detail:02x}     {r.half_used:<4} {r.stop_reason:<4} {r.flips}")
+    notes = defn.get("notes", [])
+    if notes:
+        lines += [""] + notes
+    with open(path, "w") as out:
+        out.write("\n".join(lines) + "\n")
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Write one testbench case directory.")
+    parser.add_argument("definition", help="case definition (JSON)")
+    parser.add_argument("outdir", help="case directory to write")
+    args = parser.parse_args()
+    with open(args.definition) as src:
+        definition = json.load(src)
+    definition.setdefault("name", os.path.splitext(os.path.basename(args.definition))[0])
+    generate(definition, args.outdir)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,484 @@
+#!/usr/bin/env python3
+# =============================================================================
+# test_model.py : self-tests of the reference model
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ptd_model import crc, decoder, encoder, floatmap, job, qpp, ratematch  # noqa: E402
+
+LTE_FB = 0xD
+LTE_FF = 0xB
+
+CODES = [
+    (3, 0xD, 0xB),
+    (2, 0x7, 0x5),
+    (3, 0x9, 0xB),
+    (3, 0xF, 0xD),
+    (2, 0x5, 0x7),
+]
+
+
+# =============================================================================
+# Scalar decoder written straight from the equations
+# =============================================================================
+
+def slow_sat(x, bits):
+    limit = (1 << (bits - 1)) - 1
+    return max(-limit, min(limit, x))
+
+
+def slow_step(s, u, fb, ff):
+    f = [(fb >> i) & 1 for i in range(4)]
+    g = [(ff >> i) & 1 for i in range(4)]
+    r1, r2, r3 = s & 1, (s >> 1) & 1, (s >> 2) & 1
+    a = u ^ (f[1] & r1) ^ (f[2] & r2) ^ (f[3] & r3)
+    p = (g[0] & a) ^ (g[1] & r1) ^ (g[2] & r2) ^ (g[3] & r3)
+    return p, a + 2 * r1 + 4 * r2
+
+
+def slow_tail(lt, lq, memory, fb, ff):
+    f = [(fb >> i) & 1 for i in range(4)]
+    g = [(ff >> i) & 1 for i in range(4)]
+    ends = {0, 4} if memory == 2 else {0}
+    beta = [0 if s in ends else -256 for s in range(8)]
+    for i in range(memory - 1, -1, -1):
+        new = []
+        for s in range(8):
+            r1, r2, r3 = s & 1, (s >> 1) & 1, (s >> 2) & 1
+            u = (f[1] & r1) ^ (f[2] & r2) ^ (f[3] & r3)
+            p = (g[1] & r1) ^ (g[2] & r2) ^ (g[3] & r3)
+            new.append(beta[2 * r1 + 4 * r2] + (lt[i] if u == 0 else 0) + (lq[i] if p == 0 else 0))
+        beta = new
+    return beta
+
+
+def slow_window(ls, la, lp, fb, ff, alpha0, beta_ends):
+    steps = len(ls)
+    lsa = [slow_sat(ls[k] + la[k], 7) for k in range(steps)]
+    branches = [(s, u) + slow_step(s, u, fb, ff) for s in range(8) for u in range(2)]
+
+    def gamma(k, u, p):
+        return (lsa[k] if u == 0 else 0) + (lp[k] if p == 0 else 0)
+
+    alpha = [list(alpha0)]
+    for k in range(steps):
+        nxt = [None] * 8
+        for s, u, p, t in branches:
+            v = alpha[k][s] + gamma(k, u, p)
+            nxt[t] = v if nxt[t] is None else max(nxt[t], v)
+        alpha.append(nxt)
+
+    beta = [None] * (steps + 1)
+    starts = []
+    for n in range(len(beta_ends)):
+        lo, hi = 32 * n, min(32 * (n + 1), steps)
+        beta[hi] = list(beta_ends[n])
+        for k in range(hi - 1, lo - 1, -1):
+            cur = [None] * 8
+            for s, u, p, t in branches:
+                v = beta[k + 1][t] + gamma(k, u, p)
+                cur[s] = v if cur[s] is None else max(cur[s], v)
+            beta[k] = cur
+        starts.append(beta[lo])
+        if n + 1 < len(beta_ends):
+            beta[hi] = None
+
+    lapp = []
+    beta_after = []
+    for n in range(len(beta_ends)):
+        lo, hi = 32 * n, min(32 * (n + 1), steps)
+        for k in range(lo, hi):
+            beta_after.append(beta_ends[n] if k == hi - 1 else beta[k + 1])
+    for k in range(steps):
+        best = [None, None]
+        for s, u, p, t in branches:
+            v = alpha[k][s] + gamma(k, u, p) + beta_after[k][t]
+            best[u] = v if best[u] is None else max(best[u], v)
+        lapp.append(best[0] - best[1])
+    return lapp, lsa, alpha[steps], starts
+
+
+def slow_decode(d, k, memory, fb, ff, pi, windows, scale, halves):
+    m = memory
+    ls = d[:k]
+    lp = [[d[k + 2 * m + 2 * i] for i in range(k)], [d[k + 2 * m + 2 * i + 1] for i in range(k)]]
+    tails = [slow_tail(d[k:k + m], [d[3 * k + 2 * m + 2 * i] for i in range(m)], m, fb, ff),
+             slow_tail(d[k + m:k + 2 * m], [d[3 * k + 2 * m + 2 * i + 1] for i in range(m)], m, fb, ff)]
+    steps = k // windows
+    subwins = -(-steps // 32)
+    ext = [0] * k
+    saved = {}
+    history = []
+    for h in range(halves):
+        c, run = h & 1, h >> 1
+        addr = list(range(k)) if c == 0 else [int(v) for v in pi]
+        new_ext = list(ext)
+        lapp_by_addr = [0] * k
+        results = []
+        for w in range(windows):
+            if w == 0:
+                alpha0 = [0] + [-256] * 7
+            elif run == 0:
+                alpha0 = [0] * 8
+            else:
+                alpha0 = saved[(c, w - 1)][0]
+            ends = []
+            for n in range(subwins):
+                if n < subwins - 1:
+                    ends.append([0] * 8 if run == 0 else saved[(c, w)][1][n + 1])
+                elif w < windows - 1:
+                    ends.append([0] * 8 if run == 0 else saved[(c, w + 1)][1][0])
+                else:
+                    ends.append(tails[c])
+            seg = range(w * steps, (w + 1) * steps)
+            results.append(slow_window([ls[addr[j]] for j in seg], [ext[addr[j]] for j in seg],
+                                       [lp[c][j] for j in seg], fb, ff, alpha0, ends))
+        for w in range(windows):
+            lapp, lsa, alpha_end, starts = results[w]
+            saved[(c, w)] = (alpha_end, starts)
+            for i in range(steps):
+                a = addr[w * steps + i]
+                le = lapp[i] - lsa[i]
+                new_ext[a] = slow_sat((le * scale[h] + 8) >> 4, 7)
+                lapp_by_addr[a] = lapp[i]
+        ext = new_ext
+        history.append(lapp_by_addr)
+    return history
+
+
+# =============================================================================
+# Helpers
+# =============================================================================
+
+def noisy_input(rng, k, memory, fb, ff, pi, ebn0_db, gain=4.0):
+    bits = rng.integers(0, 2, k).astype(np.uint8)
+    w = encoder.circular_buffer(bits, k, memory, fb, ff, pi)
+    e = ratematch.ncb_of(k, memory)
+    sigma = np.sqrt(1.0 / (2.0 * (k / e) * 10.0 ** (ebn0_db / 10.0)))
+    y = 1.0 - 2.0 * w + sigma * rng.standard_normal(e)
+    lam = 2.0 * y / sigma ** 2
+    llr = np.clip(np.round(gain * lam), -128, 127).astype(np.int64)
+    return bits, lam, llr
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+def test_qpp_standard():
+    for k, (f1, f2) in qpp.KNOWN_COEFFICIENTS.items():
+        assert qpp.qpp_valid(k, f1, f2), k
+        assert qpp.is_permutation(qpp.qpp_permutation(k, f1, f2), k), k
+    for k in range(40, 6145, 8):
+        f1, f2 = qpp.qpp_coefficients(k)
+        assert qpp.qpp_valid(k, f1, f2), k
+        assert qpp.is_permutation(qpp.qpp_permutation(k, f1, f2), k), k
+    assert list(qpp.qpp_permutation(40, 3, 10)[:6]) == [0, 13, 6, 19, 12, 25]
+
+
+def test_qpp_brute_force():
+    rng = np.random.default_rng(7)
+    for k in range(40, 137, 8):
+        j = np.arange(k, dtype=np.int64)
+        for f1 in range(k):
+            f2 = np.arange(k, dtype=np.int64)[:, None]
+            perm = (f1 * j + f2 * j * j) % k
+            counts = np.sort(perm, axis=1)
+            brute = np.all(counts == j, axis=1)
+            rule = np.array([qpp.qpp_valid(k, f1, int(v)) for v in range(k)])
+            assert np.array_equal(brute, rule), (k, f1)
+    for k in rng.choice(np.arange(144, 6145, 8), 40, replace=False):
+        k = int(k)
+        for _ in range(30):
+            f1, f2 = int(rng.integers(0, k)), int(rng.integers(0, k))
+            if rng.random() < 0.5:
+                f2 = qpp.radical(k) * int(rng.integers(0, k // qpp.radical(k)))
+            assert qpp.qpp_valid(k, f1, f2) == qpp.is_permutation(qpp.qpp_permutation(k, f1, f2), k)
+
+
+def test_crc():
+    # check values of CRC-16/XMODEM and CRC-24/LTE-A over "123456789"
+    message = np.unpackbits(np.frombuffer(b"123456789", dtype=np.uint8))
+    assert crc.crc_register(message, 16, 0x1021) == 0x31C3
+    assert crc.crc_register(message, 24, 0x864CFB) == 0xCDE703
+    rng = np.random.default_rng(3)
+    for length, poly in ((24, 0x864CFB), (16, 0x1021), (8, 0x9B), (1, 0x1)):
+        payload = list(rng.integers(0, 2, 200))
+        word = crc.crc_attach(payload, length, poly)
+        assert crc.crc_check(word, length, poly)
+        word[int(rng.integers(0, len(word)))] ^= 1
+        assert not crc.crc_check(word, length, poly)
+
+
+def test_rate_matching():
+    rng = np.random.default_rng(4)
+    for k, m, k0, mask, period, e in ((40, 3, 0, 1, 1, 132), (40, 3, 17, 1, 2, 200),
+                                      (64, 3, 150, 0x20, 32, 320), (104, 2, 300, 0x5, 3, 520)):
+        ncb = ratematch.ncb_of(k, m)
+        order, count = ratematch.visit_order(k, m, k0, mask, period, e)
+        slow = []
+        q = k0
+        while len(slow) < e:
+            if q < k + 2 * m or (mask >> ((q - k - 2 * m) % period)) & 1:
+                slow.append(q)
+            q = (q + 1) % ncb
+        assert list(order) == slow
+
+        # saturating accumulation in transmission order
+        for in_shift in (-3, -1, 0, 2):
+            llrs = rng.integers(-128, 128, e)
+            old = rng.integers(-128, 128, ncb)
+            acc = ratematch.derate(llrs, k, m, k0, mask, period, in_shift, 2, old)
+            ref = [slow_sat(int(v), 8) for v in old]
+            for i, q in enumerate(slow):
+                x = int(llrs[i])
+                if in_shift >= 0:
+                    v = slow_sat(x << in_shift, 8)
+                else:
+                    v = slow_sat((x + (1 << (-in_shift - 1))) >> -in_shift, 8)
+                ref[q] = slow_sat(ref[q] + v, 8)
+            assert list(acc) == ref
+            for t in range(4):
+                d = ratematch.dec_input(acc, t)
+                assert all(int(d[i]) == slow_sat((ref[i] + ((1 << t) >> 1)) >> t, 6) for i in range(ncb))
+    assert int(ratematch.shift_input([-128], 0)[0]) == -127
+
+
+def test_tail_and_window():
+    rng = np.random.default_rng(5)
+    for memory, fb, ff in CODES:
+        for steps in (10, 32, 33, 64, 100, 104):
+            ls = rng.integers(-31, 32, steps)
+            la = rng.integers(-63, 64, steps)
+            lp = rng.integers(-31, 32, steps)
+            alpha0 = rng.integers(-300, 300, 8)
+            ends = rng.integers(-300, 300, (-(-steps // 32), 8))
+            scale = int(rng.integers(0, 17))
+            fast = decoder.siso_window(ls, la, lp, fb, ff, alpha0, ends, scale)
+            lapp, lsa, alpha_end, starts = slow_window(list(ls), list(la), list(lp), fb, ff,
+                                                       list(alpha0), [list(v) for v in ends])
+            assert fast["lapp"] == lapp
+            assert fast["alpha_end"] == alpha_end
+            assert fast["beta_starts"] == starts
+            assert fast["ext"] == [slow_sat(((lapp[i] - lsa[i]) * scale + 8) >> 4, 7) for i in range(steps)]
+            assert fast["hd"] == [int(v < 0) for v in lapp]
+        lt = rng.integers(-31, 32, memory)
+        lq = rng.integers(-31, 32, memory)
+        assert decoder.tail_beta(lt, lq, memory, fb, ff) == slow_tail(list(lt), list(lq), memory, fb, ff)
+
+
+def test_decoder_against_scalar():
+    rng = np.random.default_rng(6)
+    for k, windows, (memory, fb, ff), halves in ((40, 1, CODES[0], 6), (40, 4, CODES[1], 5),
+                                                 (200, 2, CODES[2], 6), (208, 8, CODES[3], 5),
+                                                 (104, 0, CODES[4], 4), (136, 1, CODES[0], 4)):
+        pi = qpp.qpp_permutation(k, *qpp.qpp_coefficients(k))
+        _, _, llr = noisy_input(rng, k, memory, fb, ff, pi, 0.5)
+        d = ratematch.dec_input(ratematch.derate(llr, k, memory, 0, 1, 1, 0, 0), 0)
+        scale = [int(v) for v in rng.integers(0, 17, 32)]
+        history = slow_decode([int(v) for v in d], k, memory, fb, ff, pi,
+                              decoder.resolve_windows(k, windows), scale, halves)
+        for h in range(halves):
+            fast = decoder.decode(d, k, memory, fb, ff, pi, windows, scale, h + 1)
+            soft = [slow_sat(v, 8) for v in history[h]]
+            assert list(fast["soft"]) == soft, (k, windows, h)
+            assert list(fast["hd"]) == [int(v < 0) for v in history[h]]
+
+
+def test_round_trip():
+    rng = np.random.default_rng(8)
+    for k, windows, (memory, fb, ff) in ((40, 1, CODES[0]), (40, 4, CODES[1]), (1024, 8, CODES[0]),
+                                         (3080, 0, CODES[2]), (6136, 4, CODES[0]), (512, 2, CODES[4])):
+        pi = qpp.qpp_permutation(k, *qpp.qpp_coefficients(k))
+        bits = rng.integers(0, 2, k).astype(np.uint8)
+        w = encoder.circular_buffer(bits, k, memory, fb, ff, pi)
+        for k0, mask, period, e in ((0, 1, 1, ratematch.ncb_of(k, memory)), (5, 0x9, 4, 2 * k + 3 * memory)):
+            tx = ratematch.rate_match(w, k, memory, k0, mask, period, e)
+            llrs = np.where(tx == 0, 20, -20)
+            acc = ratematch.derate(llrs, k, memory, k0, mask, period, 0, 0)
+            out = decoder.decode(ratematch.dec_input(acc, 0), k, memory, fb, ff, pi, windows, [12] * 32, 4)
+            assert np.array_equal(out["hd"], bits), (k, windows, k0)
+
+
+def test_encoder_termination():
+    rng = np.random.default_rng(9)
+    for memory, fb, ff in CODES:
+        bits = rng.integers(0, 2, 64).astype(np.uint8)
+        parity, tail_sys, tail_par = encoder.constituent(bits, memory, fb, ff)
+        state = 0
+        for u in list(bits) + list(tail_sys):
+            _, state = slow_step(state, int(u), fb, ff)
+        assert state in ((0, 4) if memory == 2 else (0,))
+        state = 0
+        for i, u in enumerate(bits):
+            p, state = slow_step(state, int(u), fb, ff)
+            assert p == parity[i]
+
+
+def test_fixed_matches_float():
+    rng = np.random.default_rng(10)
+    k, memory = 1024, 3
+    pi = qpp.qpp_permutation(k, *qpp.qpp_coefficients(k))
+    for _ in range(4):
+        bits, lam, llr = noisy_input(rng, k, memory, LTE_FB, LTE_FF, pi, 3.0)
+        d = ratematch.dec_input(ratematch.derate(llr, k, memory, 0, 1, 1, 0, 0), 0)
+        fixed = decoder.decode(d, k, memory, LTE_FB, LTE_FF, pi, 0, [12] * 32, 8)["hd"]
+        real = floatmap.decode_float(lam, k, memory, LTE_FB, LTE_FF, pi, 8)[0]
+        assert np.array_equal(fixed, real)
+        assert np.array_equal(fixed, bits)
+
+
+def test_early_stop():
+    rng = np.random.default_rng(11)
+    k, memory = 512, 3
+    pi = qpp.qpp_permutation(k, *qpp.qpp_coefficients(k))
+    payload = rng.integers(0, 2, k - 24)
+    bits = np.array(crc.crc_attach(payload, 24, 0x864CFB), dtype=np.uint8)
+    w = encoder.circular_buffer(bits, k, memory, LTE_FB, LTE_FF, pi)
+    llrs = np.where(w == 0, 20, -20)
+    d = ratematch.dec_input(ratematch.derate(llrs, k, memory, 0, 1, 1, 0, 0), 0)
+    out = decoder.decode(d, k, memory, LTE_FB, LTE_FF, pi, 0, [12] * 32, 16, 0, False, 24, 0x864CFB)
+    assert (out["half_used"], out["stop_reason"], bool(out["crc_pass"])) == (1, decoder.STOP_CRC, True)
+    out = decoder.decode(d, k, memory, LTE_FB, LTE_FF, pi, 0, [12] * 32, 16, 5, True, 24, 0x864CFB)
+    assert (out["half_used"], out["stop_reason"], out["flips"]) == (5, decoder.STOP_STABLE, 0)
+    out = decoder.decode(d, k, memory, LTE_FB, LTE_FF, pi, 0, [12] * 32, 7, 8, True, 24, 0x864CFB)
+    assert (out["half_used"], out["stop_reason"]) == (7, decoder.STOP_LIMIT)
+
+
+def test_descriptor_checks():
+    base = dict(tag=1, op=1, k=40, windows=0, memory=3, ilv_mode=0, poly_fb=0xD, poly_ff=0xB,
+                harq_mode=0, soft_out=0, in_shift=0, dec_shift=0, f1=3, f2=10, e=132, k0=0,
+                punct_mask=1, punct_period=1, half_limit=4, min_half=0, stab_en=0, crc_len=0,
+                crc_poly=0, in_addr=0x1000, harq_addr=0, table_addr=0, out_addr=0x2000,
+                soft_addr=0, scale=[12] * 32)
+    assert job.unpack_descriptor(job.pack_descriptor(base)) == base
+    assert job.check_descriptor(base, job.RING_DEC) == (job.ST_OK, 0)
+    cases = [
+        (dict(op=2), job.ST_BAD_FIELD, job.FLD_OP),
+        (dict(k=6152, e=10), job.ST_BAD_FIELD, job.FLD_K),
+        (dict(windows=8), job.ST_BAD_FIELD, job.FLD_WINDOWS),
+        (dict(memory=1), job.ST_BAD_FIELD, job.FLD_MEMORY),
+        (dict(poly_fb=0x5), job.ST_BAD_FIELD, job.FLD_POLY_FB),
+        (dict(poly_ff=0x0), job.ST_BAD_FIELD, job.FLD_POLY_FF),
+        (dict(f2=4), job.ST_BAD_FIELD, job.FLD_QPP),
+        (dict(e=42), job.ST_BAD_FIELD, job.FLD_E),
+        (dict(k0=132), job.ST_BAD_FIELD, job.FLD_K0),
+        (dict(punct_period=0), job.ST_BAD_FIELD, job.FLD_MASK),
+        (dict(harq_mode=3), job.ST_BAD_FIELD, job.FLD_HARQ_MODE),
+        (dict(in_shift=-4), job.ST_BAD_FIELD, job.FLD_IN_SHIFT),
+        (dict(half_limit=33), job.ST_BAD_FIELD, job.FLD_HALF_LIMIT),
+        (dict(min_half=5), job.ST_BAD_FIELD, job.FLD_MIN_HALF),
+        (dict(crc_len=8, crc_poly=0x100), job.ST_BAD_FIELD, job.FLD_CRC),
+        (dict(scale=[16] * 31 + [17]), job.ST_BAD_FIELD, job.FLD_SCALE),
+        (dict(out_addr=1 << 48), job.ST_BAD_FIELD, job.FLD_ADDR),
+    ]
+    for change, status, code in cases:
+        assert job.check_descriptor({**base, **change}, job.RING_DEC) == (status, code), change
+    reduced = dict(encoder=False, harq=False, table=False, soft_out=False)
+    unsupported = [
+        (dict(harq_mode=1), job.RING_DEC, job.FLD_HARQ_MODE),
+        (dict(ilv_mode=1), job.RING_DEC, job.FLD_ILV_MODE),
+        (dict(soft_out=1), job.RING_DEC, job.FLD_SOFT_OUT),
+        (dict(op=2), job.RING_ENC, job.FLD_OP),
+    ]
+    for change, ring, code in unsupported:
+        assert job.check_descriptor({**base, **change}, ring, reduced) == (job.ST_UNSUPPORTED, code), change
+
+
+def read_hex(path):
+    image = {}
+    with open(path) as src:
+        for line in src:
+            addr, data = line.split()
+            data = bytes.fromhex(data)
+            assert 0 < len(data) <= 64
+            for i, byte in enumerate(data):
+                image[int(addr, 16) + i] = byte
+    return image
+
+
+def test_case_files():
+    import tempfile
+
+    import gen_case
+
+    definition = dict(name="selftest", jobs=[
+        dict(k=104, ebn0_db=6.0, half_limit=8),
+        dict(k=40, override=dict(e=42)),
+        dict(k=40, faults=[dict(on="desc", resp="DECERR")]),
+        dict(ring="enc", k=64, e=200, k0=9),
+        dict(k=48, harq_mode=1, faults=[dict(on="harq_wr", resp="SLVERR")]),
+    ])
+    with tempfile.TemporaryDirectory() as outdir:
+        _, jobs = gen_case.generate(definition, outdir)
+        preload = read_hex(os.path.join(outdir, "mem.hex"))
+        expect = read_hex(os.path.join(outdir, "expect.hex"))
+        with open(os.path.join(outdir, "cpl.txt")) as src:
+            records = [line.split() for line in src]
+        with open(os.path.join(outdir, "setup.txt")) as src:
+            setup = [line.split() for line in src if not line.startswith("#")]
+
+    # decisions of a clean frame equal its information bits
+    good = jobs[0]
+    hd = job.pack_bits(good["bits"])
+    assert bytes(expect[good["fields"]["out_addr"] + i] for i in range(len(hd))) == hd.tobytes()
+
+    # a failed job leaves its output and guards as preloaded
+    bad = jobs[1]["fields"]["out_addr"]
+    for addr in range(bad - 64, bad + 5 + 64):
+        assert expect[addr] == preload[addr]
+
+    # HARQ buffer and outputs after a write-back error are not expected
+    harq = jobs[4]["fields"]["harq_addr"]
+    assert harq not in expect and harq - 1 in expect
+    assert jobs[4]["fields"]["out_addr"] not in expect
+
+    # encoder output is the rate-matched circular buffer
+    enc = jobs[3]["fields"]
+    pi = qpp.qpp_permutation(64, enc["f1"], enc["f2"])
+    w = encoder.circular_buffer(jobs[3]["bits"], 64, 3, LTE_FB, LTE_FF, pi)
+    tx = job.pack_bits(ratematch.rate_match(w, 64, 3, 9, 1, 1, 200))
+    assert bytes(expect[enc["out_addr"] + i] for i in range(25)) == tx.tobytes()
+
+    # records
+    status = [(int(ring), int(rec[8:10], 16), int(rec[10:12], 16)) for ring, rec in records]
+    assert status == [(0, job.ST_OK, 0), (0, job.ST_BAD_FIELD, job.FLD_E), (0, job.ST_FETCH_ERR, 0x30),
+                      (0, job.ST_DMA_ERR, 0x28), (1, job.ST_OK, 0)]
+    assert all(len(rec) == 64 for _, rec in records)
+    assert records[2][1][:8] == "00000000"
+
+    # errors are declared before the first doorbell
+    kinds = [line[0] for line in setup]
+    first_doorbell = next(i for i, line in enumerate(setup) if line[:2] == ["W", "030"])
+    assert max(i for i, k in enumerate(kinds) if k.startswith("ERR")) < first_doorbell
+    assert setup[-2] == ["WAIT", "5"]
+
+
+def test_one_bank_table():
+    import gen_case
+
+    for k in (512, 6144):
+        steps = k // 8
+        pi = gen_case.one_bank_table(k, 8)
+        assert qpp.is_permutation(pi, k)
+        for i in range(0, steps, 2):
+            lanes = pi[np.concatenate([np.arange(8) * steps + i, np.arange(8) * steps + i + 1])]
+            assert np.unique(lanes // steps).size == 1 and np.unique(lanes % 2).size == 1
+
+
+def main():
+    tests = [(name, fn) for name, fn in globals().items() if name.startswith("test_") and callable(fn)]
+    for name, fn in tests:
+        fn()
+        print(f"PASS {name}")
+    print(f"{len(tests)} model self-tests passed")
+
+
+if __name__ == "__main__":
+    main()

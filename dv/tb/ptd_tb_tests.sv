@@ -1,0 +1,1837 @@
+// =============================================================================
+// ptd_tb_tests.sv : directed top-level tests with expected values
+// =============================================================================
+
+// Sibling instances u_axil, u_mem, u_irq and u_drv are reached by upward name
+// lookup, and the reset task by its full path.
+module ptd_tb_tests
+  import ptd_tb_pkg::*;
+#(
+    parameter bit ENCODER_EN  = 1'b1,
+    parameter bit HARQ_EN     = 1'b1,
+    parameter bit TABLE_EN    = 1'b1,
+    parameter bit SOFT_OUT_EN = 1'b1
+) (
+    input logic clk
+);
+
+  localparam longint unsigned DEC_RING = 64'h0000_1234_5600_0000;
+  localparam longint unsigned ENC_RING = 64'h0000_0000_7100_0000;
+  localparam longint unsigned CPL_RING = 64'h0000_0042_0800_0000;
+  localparam longint unsigned HEAP = 64'h0000_0000_2000_0000;
+
+  // Cycles allowed from the event behind a status bit to irq, since the
+  // cycle in which a register write or a record takes effect is not fixed
+  localparam int unsigned IRQ_SLACK = 4;
+
+  localparam longint unsigned JOB_TIMEOUT = 64'd4_000_000;
+
+  localparam record_t DETAIL_BITS = record_t'(32'h0000_FF00) << (8 * 'h04);
+
+  // ===========================================================================
+  // Buffers and their end-of-test checks
+  // ===========================================================================
+  buffer_pool pool;
+
+  function automatic void check_regions();
+    string error = pool.check();
+    if (error != "") fail(error);
+  endfunction
+
+  // ===========================================================================
+  // Job templates
+  // ===========================================================================
+  bit plain_bad;
+
+  function automatic bit decode_only_unsupported(input desc_t d);
+    return (!TABLE_EN && d.ilv_table) || (!HARQ_EN && d.harq_mode != 0) ||
+        (!SOFT_OUT_EN && d.soft_out);
+  endfunction
+
+  function automatic int unsigned submit_zero(input int ring, input desc_t d);
+    int unsigned index = u_drv.next_index(ring);
+    void'(u_drv.post(ring, desc_pack(d), zero_record(d, ring, index)));
+    return index;
+  endfunction
+
+  // K = 41 fails the K check; the encode ring of a build without the encoder
+  // fails earlier on OP
+  function automatic int unsigned post_bad(input int ring, input logic [31:0] tag);
+    desc_t       d = desc_decode_k40(tag, 0, 0);
+    int unsigned index = u_drv.next_index(ring);
+    d.k  = 13'd41;
+    d.op = 4'(ring == 0 ? OP_DECODE : OP_ENCODE);
+    if (ring == 1 && !ENCODER_EN) begin
+      void'(u_drv.post(ring, desc_pack(d), record_error(tag, ring, index, ST_UNSUPPORTED, 1, 0)));
+    end else begin
+      void'(u_drv.post(ring, desc_pack(d), record_error(tag, ring, index, ST_BAD_FIELD, 2, 0)));
+    end
+    return index;
+  endfunction
+
+  // A job that completes with OK, or with BAD_FIELD under +plain_jobs=bad
+  function automatic int unsigned post_plain(input int ring, input logic [31:0] tag);
+    desc_t d;
+    if (plain_bad || (ring == 1 && !ENCODER_EN)) return post_bad(ring, tag);
+    d = ring == 0 ? desc_decode_k40(tag, 0, 0) : desc_encode_k40(tag);
+    pool.attach_zero(d, 1'b1);
+    return submit_zero(ring, d);
+  endfunction
+
+  // ===========================================================================
+  // Common set-up
+  // ===========================================================================
+  task automatic start_rings(input int unsigned dec_log2, input int unsigned enc_log2,
+                             input int unsigned cpl_log2);
+    u_drv.setup_ring(0, DEC_RING, dec_log2);
+    u_drv.setup_ring(1, ENC_RING, enc_log2);
+    u_drv.setup_completion(CPL_RING, cpl_log2);
+    u_mem.mem.fill(CPL_RING, CPL_BYTES << cpl_log2, 8'h00);
+    u_drv.enable_ring(0, 1'b1);
+    u_drv.enable_ring(1, 1'b1);
+  endtask
+
+  task automatic finish_jobs();
+    u_drv.wait_records(u_drv.consumed + u_drv.pending(0) + u_drv.pending(1), JOB_TIMEOUT);
+    u_drv.check_idle(200);
+    check_regions();
+  endtask
+
+  task automatic expect_reg(input logic [11:0] offset, input logic [31:0] value, input string what);
+    u_axil.read_check(offset, value, '1, what);
+  endtask
+
+  task automatic expect_field(input logic [11:0] offset, input logic [31:0] value,
+                              input logic [31:0] mask, input string what);
+    u_axil.read_check(offset, value, mask, what);
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Waits until the given number of completion writes have had a response
+  task automatic wait_cpl_writes(input int unsigned count, input longint unsigned timeout);
+    longint unsigned start = cycle;
+    while (u_mem.b_count[WID_CPL] < count) begin
+      if (cycle - start > timeout) fail($sformatf("completion write %0d never came", count));
+      @(posedge clk);
+    end
+  endtask
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  typedef struct packed {
+    logic [11:0] offset;
+    logic [31:0] value;
+  } reg_value_t;
+
+  reg_value_t reset_table[$];
+
+  function automatic void build_reset_table();
+    reset_table = '{
+        '{R_ID, ID_VALUE},
+        '{R_VERSION, VERSION_VALUE},
+        '{R_CAPABILITY, capability_value(ENCODER_EN, HARQ_EN, TABLE_EN, SOFT_OUT_EN)},
+        '{R_STATUS, 32'h0},
+        '{R_DEC_BASE_LO, 32'h0},
+        '{R_DEC_BASE_HI, 32'h0},
+        '{R_DEC_SIZE, 32'h1},
+        '{R_DEC_CTRL, 32'h0},
+        '{R_DEC_PROD, 32'h0},
+        '{R_DEC_CONS, 32'h0},
+        '{R_ENC_BASE_LO, 32'h0},
+        '{R_ENC_BASE_HI, 32'h0},
+        '{R_ENC_SIZE, 32'h1},
+        '{R_ENC_CTRL, 32'h0},
+        '{R_ENC_PROD, 32'h0},
+        '{R_ENC_CONS, 32'h0},
+        '{R_CPL_BASE_LO, 32'h0},
+        '{R_CPL_BASE_HI, 32'h0},
+        '{R_CPL_SIZE, 32'h1},
+        '{R_CPL_PROD, 32'h0},
+        '{R_CPL_CONS, 32'h0},
+        '{R_IRQ_STATUS, 32'h0},
+        '{R_IRQ_MASK, 32'h0},
+        '{R_COAL_COUNT, 32'h1},
+        '{R_COAL_TIMEOUT, 32'h0},
+        '{R_CPL_ERR, 32'h0},
+        '{R_CPL_ERR_INDEX, 32'h0}
+    };
+  endfunction
+
+  function automatic bit mapped(input logic [11:0] offset);
+    foreach (reset_table[i]) if (reset_table[i].offset == offset) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic check_reset_values(input string what, input logic [11:0] skip = 12'hFFF);
+    int unsigned order[$];
+    for (int i = 0; i < reset_table.size(); i++) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) begin
+      if (reset_table[order[i]].offset == skip) continue;
+      expect_reg(reset_table[order[i]].offset, reset_table[order[i]].value, what);
+    end
+  endtask
+
+  task automatic test_reg_reset();
+    check_reset_values("reset value");
+    check_reset_values("second read");
+    if (u_irq.level !== 1'b0) fail("irq set after reset");
+  endtask
+
+  task automatic test_reg_unmapped();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    for (int offset = 0; offset < 4096; offset += 4) begin
+      if (mapped(12'(offset))) continue;
+      u_axil.read(12'(offset), data, resp);
+      if (resp !== RESP_SLVERR || data !== 32'h0) begin
+        fail($sformatf("read of unmapped %03h gave %s and %08h", offset, resp_name(resp), data));
+      end
+      u_axil.write(12'(offset), $urandom, 4'($urandom_range(15, 1)), resp);
+      if (resp !== RESP_SLVERR) begin
+        fail($sformatf("write of unmapped %03h gave %s", offset, resp_name(resp)));
+      end
+    end
+    check_reset_values("after unmapped writes");
+  endtask
+
+  // Register fields that keep written bits, for a ring that is disabled
+  typedef struct packed {
+    logic [11:0] offset;
+    logic [31:0] mask;
+  } rw_field_t;
+
+  rw_field_t rw_fields[$];
+
+  function automatic void build_rw_fields();
+    rw_fields = '{
+        '{R_DEC_BASE_LO, 32'hFFFF_FF80},
+        '{R_DEC_BASE_HI, 32'h0000_FFFF},
+        '{R_ENC_BASE_LO, 32'hFFFF_FF80},
+        '{R_ENC_BASE_HI, 32'h0000_FFFF},
+        '{R_CPL_BASE_LO, 32'hFFFF_FFE0},
+        '{R_CPL_BASE_HI, 32'h0000_FFFF},
+        '{R_IRQ_MASK, 32'h0000_000F},
+        '{R_COAL_COUNT, 32'h0000_FFFF},
+        '{R_COAL_TIMEOUT, 32'h00FF_FFFF}
+    };
+  endfunction
+
+  task automatic test_reg_readonly();
+    logic [11:0] read_only[$] = '{
+        R_ID,
+        R_VERSION,
+        R_CAPABILITY,
+        R_STATUS,
+        R_DEC_CONS,
+        R_ENC_CONS,
+        R_CPL_PROD,
+        R_CPL_ERR_INDEX
+    };
+    logic [31:0] value;
+
+    // Read-only registers
+    foreach (read_only[i]) begin
+      u_drv.reg_write(read_only[i], 32'hFFFF_FFFF);
+      u_drv.reg_write(read_only[i], $urandom);
+    end
+    u_drv.reg_write(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    u_drv.reg_write(R_CPL_ERR, 32'hFFFF_FFFF);
+    check_reset_values("read-only after writes");
+
+    // Unlisted bits of RW registers
+    build_rw_fields();
+    foreach (rw_fields[i]) begin
+      u_drv.reg_write(rw_fields[i].offset, 32'hFFFF_FFFF);
+      expect_reg(rw_fields[i].offset, rw_fields[i].mask, "all ones written");
+      value = $urandom;
+      u_drv.reg_write(rw_fields[i].offset, value);
+      expect_reg(rw_fields[i].offset, value & rw_fields[i].mask, "random value written");
+    end
+    u_drv.reg_write(R_DEC_CTRL, 32'hFFFF_FEFE);
+    expect_reg(R_DEC_CTRL, 32'h0, "DEC_CTRL unlisted bits");
+    u_drv.reg_write(R_ENC_CTRL, 32'hFFFF_FEFE);
+    expect_reg(R_ENC_CTRL, 32'h0, "ENC_CTRL unlisted bits");
+
+    // Sizes: 1 to 15 are kept, 0 is ignored
+    foreach (reset_table[i]) begin
+      if (reset_table[i].offset inside {R_DEC_SIZE, R_ENC_SIZE, R_CPL_SIZE}) begin
+        u_drv.reg_write(reset_table[i].offset, 32'h0000_000F);
+        expect_reg(reset_table[i].offset, 32'hF, "size 15");
+        u_drv.reg_write(reset_table[i].offset, 32'h0000_0000);
+        expect_reg(reset_table[i].offset, 32'hF, "size 0 ignored");
+        u_drv.reg_write(reset_table[i].offset, 32'h0000_0010);
+        expect_reg(reset_table[i].offset, 32'hF, "size 16 ignored");
+        u_drv.reg_write(reset_table[i].offset, 32'h0000_0003);
+        expect_reg(reset_table[i].offset, 32'h3, "size 3");
+      end
+    end
+
+    // Producer indexes of a disabled ring
+    u_drv.reg_write(R_DEC_SIZE, 32'hF);
+    u_drv.reg_write(R_DEC_PROD, 32'h0000_7FFF);
+    expect_reg(R_DEC_PROD, 32'h7FFF, "DEC_PROD at size - 1");
+    u_drv.reg_write(R_DEC_SIZE, 32'h2);
+    expect_reg(R_DEC_PROD, 32'h0, "DEC_PROD after a size write");
+    expect_reg(R_DEC_CONS, 32'h0, "DEC_CONS after a size write");
+    expect_reg(R_STATUS, 32'h0, "STATUS idle");
+    if (u_irq.level !== 1'b0) fail("irq set by register writes");
+  endtask
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] value = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    return value;
+  endfunction
+
+  task automatic test_reg_strobes();
+    logic [31:0] model  [$];
+    logic [31:0] data;
+    logic [ 3:0] strb;
+    logic [ 1:0] resp;
+    int          pick;
+    logic [31:0] merged;
+
+    build_rw_fields();
+    rw_fields.push_back('{R_DEC_SIZE, 32'h0000_000F});
+    rw_fields.push_back('{R_ENC_SIZE, 32'h0000_000F});
+    rw_fields.push_back('{R_CPL_SIZE, 32'h0000_000F});
+    foreach (rw_fields[i]) begin
+      u_axil.read_ok(rw_fields[i].offset, data);
+      model.push_back(data);
+    end
+
+    for (int n = 0; n < 300; n++) begin
+      pick = $urandom_range(rw_fields.size() - 1, 0);
+      data = $urandom;
+      strb = 4'($urandom);
+      u_axil.write(rw_fields[pick].offset, data, strb, resp);
+      if (resp !== RESP_OKAY) fail($sformatf("strobed write gave %s", resp_name(resp)));
+      merged = merge(model[pick], data, strb) & rw_fields[pick].mask;
+      if (rw_fields[pick].offset inside {R_DEC_SIZE, R_ENC_SIZE, R_CPL_SIZE} && merged == 0) begin
+        merged = model[pick];
+      end
+      model[pick] = merged;
+      if ($urandom_range(3, 0) == 0 || n == 299) begin
+        foreach (rw_fields[i]) expect_reg(rw_fields[i].offset, model[i], "after strobed writes");
+      end
+    end
+
+    // A doorbell takes only its strobed bytes
+    u_drv.reg_write(R_DEC_SIZE, 32'hF);
+    u_drv.reg_write(R_DEC_PROD, 32'h0000_1234);
+    u_axil.write(R_DEC_PROD, 32'h0000_5678, 4'b0010, resp);
+    expect_reg(R_DEC_PROD, 32'h0000_5634, "DEC_PROD byte 1 strobe");
+    u_axil.write(R_DEC_PROD, 32'h0000_0012, 4'b0000, resp);
+    expect_reg(R_DEC_PROD, 32'h0000_5634, "DEC_PROD no strobe");
+    u_drv.reg_write(R_DEC_SIZE, 32'h1);
+  endtask
+
+  task automatic test_bad_db();
+    logic [1:0] resp;
+
+    u_drv.setup_ring(0, DEC_RING, 2);
+    u_drv.setup_ring(1, ENC_RING, 2);
+    u_drv.setup_completion(CPL_RING, 3);
+    for (int r = 0; r < 2; r++) begin
+      u_drv.reg_write(ring_reg(r, OFS_PROD), 32'h4);
+      expect_reg(ring_reg(r, OFS_PROD), 32'h0, "producer index 4 in a ring of 4");
+      expect_reg(ring_reg(r, OFS_CTRL), CTRL_BAD_DB, "BAD_DB after index 4");
+
+      // BAD_DB clears by a write of 1 in byte 1 only
+      u_axil.write(ring_reg(r, OFS_CTRL), CTRL_BAD_DB, 4'b1101, resp);
+      expect_reg(ring_reg(r, OFS_CTRL), CTRL_BAD_DB, "BAD_DB without its strobe");
+      u_drv.reg_write(ring_reg(r, OFS_CTRL), 32'h0);
+      expect_reg(ring_reg(r, OFS_CTRL), CTRL_BAD_DB, "BAD_DB after writing 0");
+      u_drv.reg_write(ring_reg(r, OFS_CTRL), CTRL_BAD_DB);
+      expect_reg(ring_reg(r, OFS_CTRL), 32'h0, "BAD_DB cleared");
+
+      u_drv.reg_write(ring_reg(r, OFS_PROD), 32'hFFFF);
+      expect_reg(ring_reg(r, OFS_CTRL), CTRL_BAD_DB, "BAD_DB after index FFFF");
+      u_drv.reg_write(ring_reg(r, OFS_CTRL), CTRL_BAD_DB | CTRL_ENABLE);
+      expect_reg(ring_reg(r, OFS_CTRL), CTRL_ENABLE, "BAD_DB cleared, ENABLE kept");
+    end
+
+    // A bad index while jobs are queued changes nothing
+    void'(post_bad(0, 32'hB0D0_0000));
+    void'(post_bad(0, 32'hB0D0_0001));
+    void'(post_bad(1, 32'hB0D0_0100));
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    u_drv.reg_write(R_DEC_PROD, 32'h7);
+    u_drv.reg_write(R_ENC_PROD, 32'h5);
+    expect_reg(R_DEC_CTRL, CTRL_ENABLE | CTRL_BAD_DB, "BAD_DB with ENABLE");
+    expect_field(R_DEC_PROD, 32'h2, 32'hFFFF, "DEC_PROD kept");
+    expect_field(R_ENC_PROD, 32'h1, 32'hFFFF, "ENC_PROD kept");
+    u_drv.doorbell(0);
+    finish_jobs();
+  endtask
+
+  task automatic test_cfg_locked();
+    logic [31:0] value;
+
+    // Descriptor ring registers while the ring is enabled
+    start_rings(3, 3, 4);
+    for (int r = 0; r < 2; r++) begin
+      u_drv.reg_write(ring_reg(r, OFS_BASE_LO), 32'h3333_3300);
+      u_drv.reg_write(ring_reg(r, OFS_BASE_HI), 32'h0000_0077);
+      u_drv.reg_write(ring_reg(r, OFS_SIZE), 32'h5);
+    end
+    expect_reg(R_DEC_BASE_LO, DEC_RING[31:0], "DEC_BASE_LO while enabled");
+    expect_reg(R_DEC_BASE_HI, 32'(DEC_RING[47:32]), "DEC_BASE_HI while enabled");
+    expect_reg(R_DEC_SIZE, 32'h3, "DEC_SIZE while enabled");
+    expect_reg(R_ENC_BASE_LO, ENC_RING[31:0], "ENC_BASE_LO while enabled");
+    expect_reg(R_ENC_SIZE, 32'h3, "ENC_SIZE while enabled");
+
+    // Completion ring registers while either ring is enabled
+    u_drv.enable_ring(0, 1'b0);
+    u_drv.reg_write(R_CPL_BASE_LO, 32'h4444_4400);
+    u_drv.reg_write(R_CPL_SIZE, 32'h6);
+    expect_reg(R_CPL_BASE_LO, CPL_RING[31:0], "CPL_BASE_LO with ENC enabled");
+    expect_reg(R_CPL_SIZE, 32'h4, "CPL_SIZE with ENC enabled");
+
+    // Accepted once the ring is disabled
+    u_drv.reg_write(R_DEC_SIZE, 32'h5);
+    expect_reg(R_DEC_SIZE, 32'h5, "DEC_SIZE after disable");
+    u_drv.setup_ring(0, DEC_RING, 3);
+
+    // Completion ring registers while a job is held
+    u_mem.wr_latency_min = 600;
+    u_mem.wr_latency_max = 600;
+    u_drv.enable_ring(0, 1'b1);
+    void'(post_bad(0, 32'hC0F6_0000));
+    u_drv.doorbell(0);
+    do u_axil.read_ok(R_DEC_CONS, value); while (value[15:0] != 1);
+    u_drv.enable_ring(0, 1'b0);
+    u_drv.enable_ring(1, 1'b0);
+    expect_field(R_STATUS, STATUS_BUSY, STATUS_BUSY, "BUSY before the locked write");
+    u_drv.reg_write(R_CPL_BASE_LO, 32'h4444_4400);
+    u_drv.reg_write(R_CPL_SIZE, 32'h6);
+    expect_field(R_STATUS, STATUS_BUSY, STATUS_BUSY, "BUSY after the locked write");
+    expect_reg(R_CPL_BASE_LO, CPL_RING[31:0], "CPL_BASE_LO while busy");
+    expect_reg(R_CPL_SIZE, 32'h4, "CPL_SIZE while busy");
+    u_drv.setup_completion(CPL_RING, 4);
+    u_drv.wait_records(1, JOB_TIMEOUT);
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 60;
+
+    // An accepted write restarts the indexes and the phase
+    expect_reg(R_CPL_PROD, 32'h1, "CPL_PROD after one record");
+    u_drv.setup_completion(CPL_RING + 64'h1000, 2);
+    expect_reg(R_CPL_PROD, 32'h0, "CPL_PROD after CPL_SIZE write");
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS after CPL_SIZE write");
+    expect_reg(R_DEC_PROD, 32'h1, "DEC_PROD kept");
+    u_drv.setup_ring(0, DEC_RING, 3);
+    expect_reg(R_DEC_PROD, 32'h0, "DEC_PROD after BASE write");
+    expect_reg(R_DEC_CONS, 32'h0, "DEC_CONS after BASE write");
+    u_mem.mem.fill(CPL_RING + 64'h1000, 4 * CPL_BYTES, 8'hFF);
+    u_drv.enable_ring(0, 1'b1);
+    for (int i = 0; i < 5; i++) void'(post_bad(0, 32'hC0F6_0010 + i));
+    u_drv.doorbell(0);
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Descriptor checks
+  // ===========================================================================
+  typedef struct packed {
+    desc_t      desc;
+    logic       ring;
+    logic [7:0] status;
+    logic [7:0] detail;
+    logic       reserved;
+  } check_case_t;
+
+  check_case_t check_cases[$];
+
+  function automatic void add_check(input desc_t d, input int ring, input int unsigned status,
+                                    input int unsigned detail, input bit reserved = 1'b0);
+    check_case_t c;
+    c.desc     = d;
+    c.ring     = 1'(ring);
+    c.status   = 8'(status);
+    c.detail   = 8'(detail);
+    c.reserved = reserved;
+    check_cases.push_back(c);
+  endfunction
+
+  function automatic void build_check_cases();
+    desc_t base = desc_decode_k40(0, 64'h1000, 64'h2000);
+    desc_t d;
+    desc_t e;
+
+    // 1 OP
+    d = base;
+    d.op = 4'd3;
+    add_check(d, 0, ST_BAD_FIELD, 1);
+    d = base;
+    d.op = 4'd2;
+    add_check(d, 0, ST_BAD_FIELD, 1);
+    d = base;
+    d.op = 4'd0;
+    add_check(d, 0, ST_BAD_FIELD, 1);
+    d = base;
+    d.op = 4'd3;
+    d.k = 13'd44;
+    add_check(d, 0, ST_BAD_FIELD, 1);
+
+    // 2 K
+    d   = base;
+    d.k = 13'd44;
+    add_check(d, 0, ST_BAD_FIELD, 2);
+    d   = base;
+    d.k = 13'd32;
+    add_check(d, 0, ST_BAD_FIELD, 2);
+    d   = base;
+    d.k = 13'd6152;
+    add_check(d, 0, ST_BAD_FIELD, 2);
+    d   = base;
+    d.k = 13'd0;
+    add_check(d, 0, ST_BAD_FIELD, 2);
+    d = base;
+    d.k = 13'd44;
+    d.memory = 2'd1;
+    add_check(d, 0, ST_BAD_FIELD, 2);
+
+    // 3 WINDOWS
+    d = base;
+    d.windows = 4'd3;
+    add_check(d, 0, ST_BAD_FIELD, 3);
+    d = base;
+    d.windows = 4'd8;
+    add_check(d, 0, ST_BAD_FIELD, 3);
+    d = base;
+    d.windows = 4'd9;
+    add_check(d, 0, ST_BAD_FIELD, 3);
+    d = base;
+    d.windows = 4'd3;
+    d.poly_ff = 4'd0;
+    add_check(d, 0, ST_BAD_FIELD, 3);
+
+    // 4 MEMORY
+    d = base;
+    d.memory = 2'd1;
+    add_check(d, 0, ST_BAD_FIELD, 4);
+    d = base;
+    d.memory = 2'd0;
+    add_check(d, 0, ST_BAD_FIELD, 4);
+
+    // 5 POLY_FB
+    d = base;
+    d.poly_fb = 4'b0011;
+    add_check(d, 0, ST_BAD_FIELD, 5);
+    d = base;
+    d.poly_fb = 4'b1010;
+    add_check(d, 0, ST_BAD_FIELD, 5);
+    d = base;
+    d.memory = 2'd2;
+    d.poly_fb = 4'b1101;
+    d.poly_ff = 4'b0101;
+    add_check(d, 0, ST_BAD_FIELD, 5);
+
+    // 6 POLY_FF
+    d = base;
+    d.poly_ff = 4'd0;
+    add_check(d, 0, ST_BAD_FIELD, 6);
+    d = base;
+    d.memory = 2'd2;
+    d.poly_fb = 4'b0111;
+    d.poly_ff = 4'b1101;
+    add_check(d, 0, ST_BAD_FIELD, 6);
+
+    // 7 ILV_MODE
+    if (!TABLE_EN) begin
+      d = base;
+      d.ilv_table = 1'b1;
+      d.table_addr = 64'h3000;
+      add_check(d, 0, ST_UNSUPPORTED, 7);
+      d.f1 = 13'd4;
+      add_check(d, 0, ST_UNSUPPORTED, 7);
+    end
+
+    // 8 QPP
+    d = base;
+    d.f1 = 13'd4;
+    add_check(d, 0, ST_BAD_FIELD, 8);
+    d = base;
+    d.f1 = 13'd40;
+    add_check(d, 0, ST_BAD_FIELD, 8);
+    d = base;
+    d.f2 = 13'd7;
+    add_check(d, 0, ST_BAD_FIELD, 8);
+    d = base;
+    d.f2 = 13'd40;
+    add_check(d, 0, ST_BAD_FIELD, 8);
+    d = base;
+    d.f2 = 13'd5;
+    add_check(d, 0, ST_BAD_FIELD, 8);
+
+    // 9 E
+    d   = base;
+    d.e = 16'd42;
+    add_check(d, 0, ST_BAD_FIELD, 9);
+    d   = base;
+    d.e = 16'd201;
+    add_check(d, 0, ST_BAD_FIELD, 9);
+    d = base;
+    d.e = 16'd0;
+    d.half_limit = 6'd0;
+    add_check(d, 0, ST_BAD_FIELD, 9);
+
+    // 10 K0
+    d = base;
+    d.k0 = 15'd132;
+    add_check(d, 0, ST_BAD_FIELD, 10);
+    d = base;
+    d.memory = 2'd2;
+    d.poly_fb = 4'b0111;
+    d.poly_ff = 4'b0101;
+    d.k0 = 15'd128;
+    add_check(d, 0, ST_BAD_FIELD, 10);
+
+    // 11 MASK
+    d = base;
+    d.punct_period = 6'd0;
+    add_check(d, 0, ST_BAD_FIELD, 11);
+    d = base;
+    d.punct_period = 6'd33;
+    add_check(d, 0, ST_BAD_FIELD, 11);
+    d = base;
+    d.punct_mask = 32'h0;
+    add_check(d, 0, ST_BAD_FIELD, 11);
+    d = base;
+    d.punct_mask = 32'h0000_0100;
+    d.punct_period = 6'd8;
+    add_check(d, 0, ST_BAD_FIELD, 11);
+
+    // 12 HARQ_MODE
+    d = base;
+    d.harq_mode = 2'd3;
+    d.harq_addr = 64'h4000;
+    add_check(d, 0, ST_BAD_FIELD, 12);
+    if (!HARQ_EN) begin
+      d = base;
+      d.harq_mode = 2'd1;
+      d.harq_addr = 64'h4000;
+      add_check(d, 0, ST_UNSUPPORTED, 12);
+      d = base;
+      d.harq_mode = 2'd2;
+      d.harq_addr = 64'h4000;
+      add_check(d, 0, ST_UNSUPPORTED, 12);
+      d.harq_addr[50] = 1'b1;
+      add_check(d, 0, ST_UNSUPPORTED, 12);
+    end
+
+    // 13 SOFT_OUT
+    if (!SOFT_OUT_EN) begin
+      d = base;
+      d.soft_out = 1'b1;
+      d.soft_addr = 64'h5000;
+      add_check(d, 0, ST_UNSUPPORTED, 13);
+      d.soft_addr[60] = 1'b1;
+      add_check(d, 0, ST_UNSUPPORTED, 13);
+    end
+
+    // 14 IN_SHIFT
+    d = base;
+    d.in_shift = 3'b100;
+    add_check(d, 0, ST_BAD_FIELD, 14);
+
+    // 15 HALF_LIMIT
+    d = base;
+    d.half_limit = 6'd0;
+    add_check(d, 0, ST_BAD_FIELD, 15);
+    d = base;
+    d.half_limit = 6'd33;
+    add_check(d, 0, ST_BAD_FIELD, 15);
+    d = base;
+    d.half_limit = 6'd63;
+    add_check(d, 0, ST_BAD_FIELD, 15);
+
+    // 16 MIN_HALF
+    d = base;
+    d.half_limit = 6'd4;
+    d.min_half = 6'd5;
+    add_check(d, 0, ST_BAD_FIELD, 16);
+
+    // 17 CRC
+    d = base;
+    d.crc_len = 5'd25;
+    add_check(d, 0, ST_BAD_FIELD, 17);
+    d = base;
+    d.crc_len = 5'd31;
+    add_check(d, 0, ST_BAD_FIELD, 17);
+    d = base;
+    d.crc_len = 5'd8;
+    d.crc_poly = 24'h000107;
+    add_check(d, 0, ST_BAD_FIELD, 17);
+
+    // 18 SCALE
+    d = base;
+    d.scale[31] = 8'd17;
+    add_check(d, 0, ST_BAD_FIELD, 18);
+    d = base;
+    d.scale[0] = 8'h80;
+    add_check(d, 0, ST_BAD_FIELD, 18);
+
+    // 19 ADDR
+    d = base;
+    d.in_addr[48] = 1'b1;
+    add_check(d, 0, ST_BAD_FIELD, 19);
+    d = base;
+    d.out_addr[63] = 1'b1;
+    add_check(d, 0, ST_BAD_FIELD, 19);
+    if (HARQ_EN) begin
+      d = base;
+      d.harq_mode = 2'd1;
+      d.harq_addr = 64'h0001_0000_0000_0000;
+      add_check(d, 0, ST_BAD_FIELD, 19);
+    end
+    if (SOFT_OUT_EN) begin
+      d = base;
+      d.soft_out = 1'b1;
+      d.soft_addr = 64'h8000_0000_0000_0000;
+      add_check(d, 0, ST_BAD_FIELD, 19);
+    end
+    if (TABLE_EN) begin
+      d = base;
+      d.ilv_table = 1'b1;
+      d.table_addr = 64'h0010_0000_0000_0000;
+      add_check(d, 0, ST_BAD_FIELD, 19);
+    end
+
+    // Reserved descriptor bits are ignored
+    d   = base;
+    d.k = 13'd44;
+    add_check(d, 0, ST_BAD_FIELD, 2, 1'b1);
+    d = base;
+    d.k = 13'd40;
+    d.windows = 4'd8;
+    add_check(d, 0, ST_BAD_FIELD, 3, 1'b1);
+
+    // Encode ring
+    e = base;
+    e.op = 4'(OP_ENCODE);
+    e.e = 16'd132;
+    if (!ENCODER_EN) begin
+      d = e;
+      add_check(d, 1, ST_UNSUPPORTED, 1);
+      d   = e;
+      d.k = 13'd44;
+      add_check(d, 1, ST_UNSUPPORTED, 1);
+    end else begin
+      d = e;
+      d.op = 4'd1;
+      add_check(d, 1, ST_BAD_FIELD, 1);
+      d   = e;
+      d.k = 13'd44;
+      add_check(d, 1, ST_BAD_FIELD, 2);
+      d = e;
+      d.half_limit = 6'd0;
+      d.windows = 4'd3;
+      d.memory = 2'd0;
+      add_check(d, 1, ST_BAD_FIELD, 4);
+      d = e;
+      d.crc_len = 5'd30;
+      d.scale[3] = 8'd99;
+      d.f2 = 13'd7;
+      add_check(d, 1, ST_BAD_FIELD, 8);
+      d = e;
+      d.in_shift = 3'b100;
+      d.e = 16'd250;
+      add_check(d, 1, ST_BAD_FIELD, 9);
+      d = e;
+      d.k0 = 15'd200;
+      add_check(d, 1, ST_BAD_FIELD, 10);
+      d = e;
+      d.punct_period = 6'd40;
+      add_check(d, 1, ST_BAD_FIELD, 11);
+      d = e;
+      d.out_addr[55] = 1'b1;
+      add_check(d, 1, ST_BAD_FIELD, 19);
+      if (!TABLE_EN) begin
+        d = e;
+        d.ilv_table = 1'b1;
+        add_check(d, 1, ST_UNSUPPORTED, 7);
+      end
+    end
+  endfunction
+
+  task automatic test_param_checks();
+    desc_bits_t  bits;
+    int unsigned index;
+    int unsigned count = 0;
+
+    build_check_cases();
+    start_rings(7, 7, 8);
+    foreach (check_cases[i]) begin
+      check_cases[i].desc.tag = 32'hC4EC_0000 + i;
+      bits = desc_pack(check_cases[i].desc);
+
+      if (check_cases[i].reserved) begin
+        bits[8*'h04+4+:4]  = 4'hF;
+        bits[8*'h04+21+:3] = 3'h7;
+        bits[8*'h04+30]    = 1'b1;
+        bits[8*'h08+13+:3] = 3'h7;
+        bits[8*'h18+6+:2]  = 2'h3;
+        bits[8*'h1C+24+:8] = 8'hFF;
+        bits[8*'h48+:8*24] = '1;
+      end
+      index = u_drv.next_index(int'(check_cases[i].ring));
+      void'(u_drv.post(
+          int'(check_cases[i].ring),
+          bits,
+          record_error(
+              check_cases[i].desc.tag,
+              int'(check_cases[i].ring),
+              index,
+              check_cases[i].status,
+              check_cases[i].detail,
+              0)
+      ));
+      count++;
+      if (count % 16 == 0 || i == check_cases.size() - 1) begin
+        u_drv.doorbell(0);
+        u_drv.doorbell(1);
+      end
+    end
+    note($sformatf("%0d descriptors with failing fields", count));
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Zero-data jobs
+  // ===========================================================================
+  task automatic test_dec_zero();
+    desc_t d;
+
+    start_rings(5, 5, 5);
+
+    // Iteration control
+    d = desc_decode_k40(32'hD0_0001, 0, 0);
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    d = desc_decode_k40(32'hD0_0002, 0, 0);
+    d.windows    = 4'd0;
+    d.half_limit = 6'd16;
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    d = desc_decode_k40(32'hD0_0003, 0, 0);
+    d.stab_en    = 1'b1;
+    d.min_half   = 6'd3;
+    d.half_limit = 6'd10;
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    d = desc_decode_k40(32'hD0_0004, 0, 0);
+    d.crc_len    = 5'd8;
+    d.crc_poly   = 24'h07;
+    d.half_limit = 6'd10;
+    d.windows    = 4'd2;
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    d = desc_decode_k40(32'hD0_0005, 0, 0);
+    d.crc_len    = 5'd24;
+    d.crc_poly   = 24'h864CFB;
+    d.stab_en    = 1'b1;
+    d.min_half   = 6'd5;
+    d.half_limit = 6'd7;
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    d = desc_decode_k40(32'hD0_0006, 0, 0);
+    d.crc_len    = 5'd16;
+    d.crc_poly   = 24'h1021;
+    d.min_half   = 6'd2;
+    d.half_limit = 6'd2;
+    d.in_shift   = 3'd3;
+    d.dec_shift  = 2'd3;
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    u_drv.doorbell(0);
+
+    // Other sizes and codes
+    d            = desc_decode_k40(32'hD0_0007, 0, 0);
+    d.k          = 13'd1000;
+    d.windows    = 4'd0;
+    d.memory     = 2'd2;
+    d.poly_fb    = 4'b0111;
+    d.poly_ff    = 4'b0101;
+    d.e          = 16'd3000;
+    d.k0         = 15'd1234;
+    d.half_limit = 6'd4;
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    d              = desc_decode_long(32'hD0_0008, 2);
+    d.k0           = 15'd17000;
+    d.punct_mask   = 32'h0000_0005;
+    d.punct_period = 6'd3;
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    u_drv.doorbell(0);
+
+    // Build options
+    d = desc_decode_k40(32'hD0_0009, 0, 0);
+    d.soft_out = 1'b1;
+    post_option_job(d);
+    d = desc_decode_k40(32'hD0_000A, 0, 0);
+    d.harq_mode = 2'd1;
+    post_option_job(d);
+    d = desc_decode_k40(32'hD0_000B, 0, 0);
+    d.harq_mode = 2'd2;
+    post_option_job(d);
+    d = desc_decode_k40(32'hD0_000C, 0, 0);
+    d.ilv_table = 1'b1;
+    d.half_limit = 6'd3;
+    post_option_job(d);
+    u_drv.doorbell(0);
+
+    // Encoder
+    d = desc_encode_k40(32'hE0_0001);
+    if (ENCODER_EN) begin
+      pool.attach_zero(d, 1'b1);
+      void'(submit_zero(1, d));
+    end else begin
+      void'(u_drv.post(1, desc_pack(d),
+                       record_error(d.tag, 1, u_drv.next_index(1), ST_UNSUPPORTED, 1, 0)));
+    end
+    u_drv.doorbell(1);
+    finish_jobs();
+  endtask
+
+  // Jobs that need a build option complete with UNSUPPORTED when it is left out
+  task automatic post_option_job(input desc_t d);
+    int unsigned field;
+    if (decode_only_unsupported(d)) begin
+      field = d.ilv_table ? 7 : (d.harq_mode != 0 ? 12 : 13);
+      d.in_addr = pool.alloc(int'(d.e));
+      d.out_addr = pool.alloc_checked(int'(d.k) / 8, STALE_FILL, STALE_FILL);
+      void'(u_drv.post(
+          0, desc_pack(d), record_error(d.tag, 0, u_drv.next_index(0), ST_UNSUPPORTED, field, 0)
+      ));
+    end else begin
+      pool.attach_zero(d, 1'b1);
+      void'(submit_zero(0, d));
+    end
+  endtask
+
+  // ===========================================================================
+  // Job errors
+  // ===========================================================================
+  task automatic post_error_job(input desc_t d, input int ring, input bit write,
+                                input longint unsigned low, input int unsigned bytes,
+                                input logic [1:0] resp, input int unsigned xfer,
+                                input int unsigned harq_state);
+    int unsigned index = u_drv.next_index(ring);
+    u_mem.mem.add_error_range(write, low, low + longint'(bytes), resp);
+    void'(u_drv.post(
+        ring,
+        desc_pack(
+            d
+        ),
+        record_error(
+            d.tag, ring, index, ST_DMA_ERR, xfer_detail(xfer, resp), harq_state)
+    ));
+  endtask
+
+  task automatic test_job_errors();
+    desc_t d;
+
+    start_rings(5, 5, 5);
+
+    // Input read and hard-decision write
+    d = desc_decode_k40(32'hE4_0001, 0, 0);
+    pool.attach_zero(d, 1'b0);
+    post_error_job(d, 0, 1'b0, d.in_addr + 64, 1, RESP_SLVERR, XFER_INPUT, 0);
+    void'(post_plain(0, 32'hE4_0002));
+    d = desc_decode_k40(32'hE4_0003, 0, 0);
+    pool.attach_zero(d, 1'b0);
+    post_error_job(d, 0, 1'b1, d.out_addr, 5, RESP_DECERR, XFER_HARD, 0);
+    void'(post_plain(0, 32'hE4_0004));
+    u_drv.doorbell(0);
+
+    // A long job ahead of a short job whose HARQ write-back fails
+    if (HARQ_EN) begin
+      d = desc_decode_long(32'hE4_0010, 4);
+      pool.attach_zero(d, 1'b1);
+      void'(submit_zero(0, d));
+      d = desc_decode_k40(32'hE4_0011, 0, 0);
+      d.harq_mode = 2'd1;
+      pool.attach_zero(d, 1'b0);
+      post_error_job(d, 0, 1'b1, d.harq_addr + 100, 1, RESP_SLVERR, XFER_HARQ_WR, 2);
+      for (int i = 0; i < 3; i++) void'(post_plain(0, 32'hE4_0012 + i));
+      u_drv.doorbell(0);
+
+      // Combining leaves the buffer unchanged when a read fails
+      d = desc_decode_k40(32'hE4_0020, 0, 0);
+      d.harq_mode = 2'd2;
+      pool.attach_zero(d, 1'b0);
+      d.harq_addr = pool.alloc_checked(ncb_of(d), HARQ_FILL, HARQ_FILL);
+      post_error_job(d, 0, 1'b0, d.in_addr, 1, RESP_DECERR, XFER_INPUT, 0);
+      d = desc_decode_k40(32'hE4_0021, 0, 0);
+      d.harq_mode = 2'd2;
+      pool.attach_zero(d, 1'b0);
+      d.harq_addr = pool.alloc_checked(ncb_of(d), HARQ_FILL, HARQ_FILL);
+      post_error_job(d, 0, 1'b0, d.harq_addr + 131, 1, RESP_SLVERR, XFER_HARQ_RD, 0);
+      u_drv.doorbell(0);
+    end
+
+    // Table read and a table that is not a permutation
+    if (TABLE_EN) begin
+      d = desc_decode_k40(32'hE4_0030, 0, 0);
+      d.ilv_table = 1'b1;
+      pool.attach_zero(d, 1'b0);
+      post_error_job(d, 0, 1'b0, d.table_addr + 79, 1, RESP_SLVERR, XFER_TABLE, 0);
+      d = desc_decode_k40(32'hE4_0031, 0, 0);
+      d.ilv_table = 1'b1;
+      d.harq_mode = HARQ_EN ? 2'd2 : 2'd0;
+      pool.attach_zero(d, 1'b0);
+      if (HARQ_EN) d.harq_addr = pool.alloc_checked(ncb_of(d), HARQ_FILL, HARQ_FILL);
+      u_mem.mem.write_byte(d.table_addr + 2 * 17, 8'd5);
+      void'(u_drv.post(
+          0,
+          desc_pack(
+              d
+          ),
+          record_error(
+              d.tag, 0, u_drv.next_index(0), ST_BAD_TABLE, 0, 0
+          ),
+          ~DETAIL_BITS
+      ));
+      d = desc_decode_k40(32'hE4_0032, 0, 0);
+      d.ilv_table = 1'b1;
+      pool.attach_zero(d, 1'b0);
+      u_mem.mem.write_byte(d.table_addr + 2 * 39, 8'd40);
+      void'(u_drv.post(
+          0,
+          desc_pack(
+              d
+          ),
+          record_error(
+              d.tag, 0, u_drv.next_index(0), ST_BAD_TABLE, 0, 0
+          ),
+          ~DETAIL_BITS
+      ));
+      void'(post_plain(0, 32'hE4_0033));
+      u_drv.doorbell(0);
+    end
+
+    // Soft-output write
+    if (SOFT_OUT_EN) begin
+      d = desc_decode_k40(32'hE4_0040, 0, 0);
+      d.soft_out = 1'b1;
+      pool.attach_zero(d, 1'b0);
+      post_error_job(d, 0, 1'b1, d.soft_addr + 39, 1, RESP_SLVERR, XFER_SOFT, 0);
+      void'(post_plain(0, 32'hE4_0041));
+      u_drv.doorbell(0);
+    end
+
+    // Encoder input and output
+    if (ENCODER_EN) begin
+      d = desc_encode_k40(32'hE4_0050);
+      pool.attach_zero(d, 1'b0);
+      post_error_job(d, 1, 1'b0, d.in_addr, 5, RESP_SLVERR, XFER_ENC_IN, 0);
+      d = desc_encode_k40(32'hE4_0051);
+      pool.attach_zero(d, 1'b0);
+      post_error_job(d, 1, 1'b1, d.out_addr + 16, 1, RESP_DECERR, XFER_ENC_OUT, 0);
+      void'(post_plain(1, 32'hE4_0052));
+      u_drv.doorbell(1);
+    end
+    finish_jobs();
+  endtask
+
+  task automatic test_fetch_err();
+    start_rings(3, 3, 4);
+
+    // Slots 1 and 2 of the decode ring and slot 0 of the encode ring fail
+    u_mem.mem.add_error_range(1'b0, DEC_RING + DESC_BYTES + 64, DEC_RING + 2 * DESC_BYTES + 6,
+                              RESP_SLVERR);
+    u_mem.mem.add_error_range(1'b0, ENC_RING + 127, ENC_RING + 128, RESP_DECERR);
+    void'(post_plain(0, 32'hFE_0000));
+    for (int i = 1; i < 3; i++) begin
+      u_mem.mem.write_desc(u_drv.slot_address(0, i), desc_pack(
+                           desc_decode_k40(32'hFE_0000 + i, 0, 0)));
+      void'(u_drv.post_expected(
+          0, record_error(0, 0, i, ST_FETCH_ERR, xfer_detail(XFER_DESC, RESP_SLVERR), 0)
+      ));
+      u_drv.ring_written[0]++;
+    end
+    void'(post_plain(0, 32'hFE_0003));
+    void'(post_bad(0, 32'hFE_0004));
+    u_drv.doorbell(0);
+
+    u_mem.mem.write_desc(ENC_RING, desc_pack(desc_encode_k40(32'hFE_0100)));
+    void'(u_drv.post_expected(
+        1, record_error(0, 1, 0, ST_FETCH_ERR, xfer_detail(XFER_DESC, RESP_DECERR), 0)
+    ));
+    u_drv.ring_written[1]++;
+    void'(post_bad(1, 32'hFE_0101));
+    u_drv.doorbell(1);
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+  task automatic set_coalescing(input int unsigned count, input int unsigned timeout,
+                                input logic [31:0] mask);
+    u_drv.reg_write(R_COAL_COUNT, 32'(count));
+    u_drv.reg_write(R_COAL_TIMEOUT, 32'(timeout));
+    u_drv.reg_write(R_IRQ_MASK, mask);
+  endtask
+
+  // Checks that irq rises within the slack of a reference cycle
+  task automatic expect_irq_by(input longint unsigned reference, input int unsigned slack,
+                               input string what);
+    u_irq.wait_level(1'b1, 4 * slack + 64, what);
+    if (u_irq.last_rise > reference + slack) begin
+      fail($sformatf(
+           "%s: irq rose %0d cycles after cycle %0d, limit %0d",
+           what,
+           u_irq.last_rise - reference,
+           reference,
+           slack
+           ));
+    end
+  endtask
+
+  task automatic test_irq_count();
+    longint unsigned written;
+    u_drv.auto_ack = 1'b0;
+    start_rings(4, 4, 4);
+    set_coalescing(3, 0, IRQ_COUNT);
+
+    // Two records stay under the count
+    void'(post_plain(0, 32'h1C_0000));
+    void'(post_plain(0, 32'h1C_0001));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(2, JOB_TIMEOUT);
+    idle(100);
+    expect_field(R_IRQ_STATUS, 32'h0, IRQ_COUNT | IRQ_TIMER, "two records, count 3");
+    if (u_irq.level !== 1'b0) fail("irq with two records and a count of 3");
+
+    // The third reaches it
+    void'(post_plain(0, 32'h1C_0002));
+    u_drv.doorbell(0);
+    wait_cpl_writes(3, JOB_TIMEOUT);
+    written = u_mem.last_b_cycle[WID_CPL];
+    expect_irq_by(written, IRQ_SLACK + 2, "count reached");
+    u_irq.hold(1'b1, "COUNT set while P >= COAL_COUNT");
+
+    // Clearing while the condition holds has no effect
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_COUNT);
+    expect_field(R_IRQ_STATUS, IRQ_COUNT, IRQ_COUNT, "COUNT cleared while P = 3");
+    idle(50);
+
+    // Acknowledging records leaves the bit set until it is cleared
+    u_drv.wait_records(3, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+    idle(20);
+    expect_field(R_IRQ_STATUS, IRQ_COUNT, IRQ_COUNT, "COUNT after CPL_CONS");
+    u_irq.release_hold();
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_COUNT);
+    u_irq.wait_level(1'b0, IRQ_SLACK, "COUNT cleared after acknowledge");
+    expect_field(R_IRQ_STATUS, 32'h0, IRQ_COUNT, "COUNT cleared");
+
+    // The mask gates irq but not the status bit
+    u_drv.reg_write(R_IRQ_MASK, 32'h0);
+    for (int i = 0; i < 3; i++) void'(post_plain(0, 32'h1C_0010 + i));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(6, JOB_TIMEOUT);
+    idle(20);
+    expect_field(R_IRQ_STATUS, IRQ_COUNT, IRQ_COUNT, "COUNT while masked");
+    u_irq.expect_steady(1'b0, 50, "COUNT masked");
+    u_drv.reg_write(R_IRQ_MASK, IRQ_COUNT);
+    expect_irq_by(u_axil.accept_cycle, IRQ_SLACK, "mask set");
+
+    // A count of zero disables the cause
+    u_drv.wait_records(6, JOB_TIMEOUT);
+    u_drv.reg_write(R_COAL_COUNT, 32'h0);
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_COUNT);
+    u_irq.wait_level(1'b0, IRQ_SLACK, "COUNT cleared with count 0");
+    for (int i = 0; i < 4; i++) void'(post_plain(0, 32'h1C_0020 + i));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(10, JOB_TIMEOUT);
+    idle(50);
+    expect_field(R_IRQ_STATUS, 32'h0, IRQ_COUNT, "COUNT with COAL_COUNT 0");
+    if (u_irq.level !== 1'b0) fail("irq with COAL_COUNT 0");
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  task automatic test_irq_timer();
+    localparam int unsigned TIMEOUT = 300;
+    longint unsigned written;
+    longint unsigned acked;
+
+    u_drv.auto_ack = 1'b0;
+    start_rings(4, 4, 4);
+    set_coalescing(0, TIMEOUT, IRQ_TIMER);
+
+    // The oldest record ages past the timeout
+    void'(post_plain(0, 32'h71_0000));
+    u_drv.doorbell(0);
+    wait_cpl_writes(1, JOB_TIMEOUT);
+    written = u_mem.last_b_cycle[WID_CPL];
+    u_irq.wait_level(1'b1, 2 * TIMEOUT, "timer expiry");
+    if (u_irq.last_rise < written + TIMEOUT - IRQ_SLACK ||
+        u_irq.last_rise > written + TIMEOUT + IRQ_SLACK + 2) begin
+      fail($sformatf(
+           "timer irq %0d cycles after the record, timeout %0d", u_irq.last_rise - written, TIMEOUT
+           ));
+    end
+
+    // A second record does not restart the age
+    void'(post_plain(0, 32'h71_0001));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(2, JOB_TIMEOUT);
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_TIMER);
+    expect_field(R_IRQ_STATUS, IRQ_TIMER, IRQ_TIMER, "TIMER cleared while the age holds");
+    if (u_irq.level !== 1'b1) fail("irq dropped while the timer condition holds");
+
+    // A CPL_CONS write restarts the age of what is left
+    u_drv.wait_records(1, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+    acked = u_axil.accept_cycle;
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_TIMER);
+    u_irq.wait_level(1'b0, IRQ_SLACK, "TIMER cleared after CPL_CONS");
+    u_irq.wait_level(1'b1, 2 * TIMEOUT, "timer expiry after CPL_CONS");
+    if (u_irq.last_rise < acked + TIMEOUT - IRQ_SLACK ||
+        u_irq.last_rise > acked + TIMEOUT + IRQ_SLACK + 2) begin
+      fail($sformatf(
+           "timer irq %0d cycles after CPL_CONS, timeout %0d", u_irq.last_rise - acked, TIMEOUT));
+    end
+
+    // Nothing pending, nothing ages
+    u_drv.wait_records(2, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_TIMER);
+    u_irq.wait_level(1'b0, IRQ_SLACK, "TIMER cleared with nothing pending");
+    u_irq.expect_steady(1'b0, 2 * TIMEOUT, "no records pending");
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  task automatic test_irq_error();
+    longint unsigned written;
+
+    u_drv.auto_ack = 1'b0;
+    start_rings(4, 4, 4);
+    set_coalescing(0, 0, IRQ_ERROR);
+
+    // OK records do not interrupt
+    void'(post_plain(0, 32'hE7_0000));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(1, JOB_TIMEOUT);
+    u_irq.expect_steady(1'b0, 100, "OK record");
+
+    // An error record interrupts at once and stays pending
+    void'(post_bad(0, 32'hE7_0001));
+    void'(post_plain(0, 32'hE7_0002));
+    u_drv.doorbell(0);
+    wait_cpl_writes(2, JOB_TIMEOUT);
+    written = u_mem.last_b_cycle[WID_CPL];
+    expect_irq_by(written, IRQ_SLACK + 2, "error record");
+    u_drv.wait_prod(3, JOB_TIMEOUT);
+    u_drv.wait_records(3, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'h1);
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_ERROR);
+    expect_field(R_IRQ_STATUS, IRQ_ERROR, IRQ_ERROR, "ERROR with the error record pending");
+    if (u_irq.level !== 1'b1) fail("irq dropped with the error record pending");
+
+    // Acknowledging past it lets the bit clear with an OK record still pending
+    u_drv.reg_write(R_CPL_CONS, 32'h2);
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_ERROR);
+    u_irq.wait_level(1'b0, IRQ_SLACK, "ERROR cleared");
+    expect_field(R_IRQ_STATUS, 32'h0, IRQ_ERROR, "ERROR cleared");
+    u_drv.reg_write(R_CPL_CONS, 32'h3);
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  // Software acknowledges four records, is preempted before it clears the
+  // status, four more complete and the timer expires; the clear must not
+  // lose the interrupt.
+  task automatic test_irq_preempt();
+    localparam int unsigned TIMEOUT = 400;
+    logic [31:0] status;
+
+    u_drv.auto_ack = 1'b0;
+    start_rings(4, 4, 4);
+    set_coalescing(4, TIMEOUT, IRQ_COUNT | IRQ_TIMER);
+
+    for (int i = 0; i < 4; i++) void'(post_plain(0, 32'h9E_0000 + i));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(4, JOB_TIMEOUT);
+    u_irq.wait_level(1'b1, IRQ_SLACK + 16, "four records");
+
+    // Handle all records, write the consumer index, then be preempted
+    u_drv.wait_records(4, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+
+    for (int i = 0; i < 4; i++) void'(post_plain(0, 32'h9E_0010 + i));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(8, JOB_TIMEOUT);
+    do begin
+      idle(32);
+      u_axil.read_ok(R_IRQ_STATUS, status);
+    end while ((status & (IRQ_COUNT | IRQ_TIMER)) != (IRQ_COUNT | IRQ_TIMER));
+
+    // Resume and clear both bits with four records unread
+    u_irq.hold(1'b1, "four unread records after the late clear");
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_COUNT | IRQ_TIMER);
+    expect_field(R_IRQ_STATUS, IRQ_COUNT | IRQ_TIMER, IRQ_COUNT | IRQ_TIMER,
+                 "COUNT and TIMER after the late clear");
+    idle(2 * TIMEOUT);
+    u_irq.release_hold();
+
+    // Handling the rest ends the interrupt
+    u_drv.wait_records(8, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_COUNT | IRQ_TIMER);
+    u_irq.wait_level(1'b0, IRQ_SLACK, "all records handled");
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Completion ring
+  // ===========================================================================
+  task automatic test_cpl_write_err();
+    longint unsigned failed_at;
+    int unsigned     writes;
+    record_t         record;
+
+    start_rings(4, 4, 3);
+    set_coalescing(0, 0, IRQ_CPL_WRITE);
+
+    // Record 0 fails, and completion holds until software clears the error
+    u_mem.mem.add_error_range(1'b1, CPL_RING + 8, CPL_RING + 9, RESP_SLVERR);
+    for (int i = 0; i < 3; i++) void'(post_plain(0, 32'hCE_0000 + i));
+    u_drv.doorbell(0);
+    wait_cpl_writes(1, JOB_TIMEOUT);
+    failed_at = u_mem.last_b_cycle[WID_CPL];
+    if (u_mem.last_b_resp[WID_CPL] !== RESP_SLVERR) fail("first completion write not failed");
+    expect_irq_by(failed_at, IRQ_SLACK + 2, "completion write error");
+    u_irq.hold(1'b1, "CPL_ERR.VALID set");
+    expect_reg(R_CPL_ERR, 32'h21, "CPL_ERR after SLVERR");
+    expect_reg(R_CPL_ERR_INDEX, 32'h0, "CPL_ERR_INDEX");
+    expect_field(R_IRQ_STATUS, IRQ_CPL_WRITE, IRQ_CPL_WRITE, "CPL_WRITE status");
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_CPL_WRITE);
+    u_drv.reg_write(R_CPL_ERR, 32'h0);
+    idle(1000);
+    writes = u_mem.b_count[WID_CPL];
+    expect_reg(R_CPL_PROD, 32'h0, "CPL_PROD while CPL_ERR is set");
+    expect_field(R_CPL_ERR, CPL_ERR_VALID, CPL_ERR_VALID, "CPL_ERR after writing 0");
+    if (writes != 1) fail($sformatf("%0d completion writes while CPL_ERR is set", writes));
+    record = u_mem.mem.read_record(CPL_RING);
+    if (record[PHASE_BIT] !== 1'b0) fail("failed record reached memory");
+
+    // Clearing the error writes the same record again
+    u_mem.mem.clear_error_ranges();
+    u_irq.release_hold();
+    u_drv.reg_write(R_CPL_ERR, CPL_ERR_VALID);
+    u_irq.wait_level(1'b0, IRQ_SLACK + 2, "CPL_ERR cleared");
+    u_drv.wait_records(3, JOB_TIMEOUT);
+    expect_field(R_CPL_ERR, 32'h0, CPL_ERR_VALID, "CPL_ERR.VALID after the retry");
+
+    // DECERR on a later index
+    u_mem.mem.add_error_range(1'b1, CPL_RING + 4 * CPL_BYTES, CPL_RING + 5 * CPL_BYTES,
+                              RESP_DECERR);
+    for (int i = 0; i < 4; i++) void'(post_plain(0, 32'hCE_0010 + i));
+    u_drv.doorbell(0);
+    u_irq.wait_level(1'b1, 32'(JOB_TIMEOUT), "second completion write error");
+    expect_reg(R_CPL_ERR, 32'h31, "CPL_ERR after DECERR");
+    expect_reg(R_CPL_ERR_INDEX, 32'h4, "CPL_ERR_INDEX of the second error");
+    u_drv.wait_records(4, JOB_TIMEOUT);
+    idle(500);
+    expect_reg(R_CPL_PROD, 32'h4, "CPL_PROD held at the failed index");
+    u_mem.mem.clear_error_ranges();
+    u_drv.reg_write(R_CPL_ERR, CPL_ERR_VALID);
+    finish_jobs();
+  endtask
+
+  task automatic test_cpl_full();
+    int unsigned        log2 = 1;
+    int unsigned        size;
+    int unsigned        jobs = 9;
+    logic        [31:0] value;
+    int unsigned        writes;
+    record_t            record;
+
+    void'($value$plusargs("cpl_log2=%d", log2));
+    size = 1 << log2;
+    u_drv.auto_ack = 1'b0;
+    start_rings(4, 4, log2);
+    for (int i = 0; i < jobs; i++) void'(post_plain(0, 32'hF0_0000 + i));
+    u_drv.doorbell(0);
+
+    // The ring fills to size - 1 and stays there
+    u_drv.wait_prod(size - 1, JOB_TIMEOUT);
+    idle(3000);
+    writes = u_mem.b_count[WID_CPL];
+    expect_reg(R_CPL_PROD, 32'(size - 1), "CPL_PROD of a full ring");
+    if (writes != size - 1) fail($sformatf("%0d record writes into a ring of %0d", writes, size));
+    record = u_mem.mem.read_record(u_drv.record_address(size - 1));
+    if (record[PHASE_BIT] !== 1'b0) fail("the empty slot was written");
+    expect_field(R_STATUS, STATUS_BUSY, STATUS_BUSY, "BUSY with a full ring");
+    u_axil.read_ok(R_DEC_CONS, value);
+    note($sformatf("full ring: DEC_CONS %0d of %0d", value[15:0], jobs));
+
+    // An index outside the ring is ignored
+    u_drv.reg_write(R_CPL_CONS, 32'(size));
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS of the ring size");
+    idle(200);
+    expect_reg(R_CPL_PROD, 32'(size - 1), "CPL_PROD after a bad CPL_CONS");
+
+    // One acknowledgement at a time lets one record through
+    while (u_drv.consumed < jobs) begin
+      u_drv.wait_records(u_drv.consumed + 1, JOB_TIMEOUT);
+      u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+    end
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  task automatic test_ring_wrap();
+    start_rings(2, 1, 2);
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 3; i++) void'(post_plain(0, 32'hA0_0000 + 32'(round * 16 + i)));
+      void'(post_plain(1, 32'hA1_0000 + 32'(round)));
+      u_drv.doorbell(0);
+      u_drv.doorbell(1);
+      u_drv.wait_records(u_drv.consumed + 4, JOB_TIMEOUT);
+    end
+    expect_field(R_DEC_PROD, 32'(18 % 4), 32'hFFFF, "DEC_PROD after wrapping");
+    expect_field(R_ENC_PROD, 32'(6 % 2), 32'hFFFF, "ENC_PROD after wrapping");
+    finish_jobs();
+  endtask
+
+  // Counts descriptor beats read per slot from the read log
+  function automatic void check_fetches(input int ring, input int unsigned slots,
+                                        input int unsigned expected_slots);
+    int unsigned     beats                        [int unsigned];
+    longint unsigned base = u_drv.ring_base[ring];
+    longint unsigned first;
+    longint unsigned addr;
+    foreach (u_mem.ar_log[i]) begin
+      if (u_mem.ar_log[i].id != RID_DESC) continue;
+      first = u_mem.ar_log[i].addr & ~longint'(BEAT_BYTES - 1);
+      for (int b = 0; b <= int'(u_mem.ar_log[i].len); b++) begin
+        addr = first + longint'(b) * BEAT_BYTES;
+        if (addr >= base && addr < base + longint'(slots) * DESC_BYTES) begin
+          beats[int'((addr-base)/DESC_BYTES)]++;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < slots; s++) begin
+      int unsigned want = s < expected_slots ? DESC_BYTES / BEAT_BYTES : 0;
+      int unsigned got = beats.exists(s) ? beats[s] : 0;
+      if (got != want)
+        fail($sformatf("ring %0d slot %0d read %0d beats, expected %0d", ring, s, got, want));
+    end
+  endfunction
+
+  task automatic test_db_during_fetch();
+    logic            [31:0] value;
+    int unsigned            fetches;
+    int unsigned            first;
+    int                     last_ring;
+    int unsigned            left      [2];
+    longint unsigned        both;
+
+    u_mem.rd_latency_min = 300;
+    u_mem.rd_latency_max = 300;
+    u_mem.log_ar = 1'b1;
+    start_rings(4, 4, 6);
+    for (int i = 0; i < 6; i++) void'(post_bad(0, 32'hDB_0000 + i));
+
+    // Producer index moves while the first fetch is in flight
+    u_drv.reg_write(R_DEC_PROD, 32'h1);
+    while (u_mem.rd_bursts[RID_DESC] == 0) @(posedge clk);
+    u_drv.reg_write(R_DEC_PROD, 32'h3);
+    u_drv.reg_write(R_DEC_PROD, 32'h3);
+    idle(5);
+    u_drv.reg_write(R_DEC_PROD, 32'h3);
+    u_drv.reg_write(R_DEC_PROD, 32'h6);
+    u_drv.wait_records(6, JOB_TIMEOUT);
+    check_fetches(0, 16, 6);
+
+    // An index written while the ring is disabled waits for ENABLE
+    u_drv.enable_ring(0, 1'b0);
+    u_drv.enable_ring(1, 1'b0);
+    fetches = u_mem.rd_bursts[RID_DESC];
+    for (int i = 0; i < 4; i++) void'(post_bad(0, 32'hDB_0010 + i));
+    for (int i = 0; i < 4; i++) void'(post_bad(1, 32'hDB_0110 + i));
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    idle(1000);
+    if (u_mem.rd_bursts[RID_DESC] != fetches) fail("descriptor read while the ring is disabled");
+    expect_field(R_DEC_CONS, 32'h6, 32'hFFFF, "DEC_CONS while disabled");
+
+    // With both rings waiting, fetches alternate once both are enabled
+    first = u_mem.ar_log.size();
+    u_drv.enable_ring(0, 1'b1);
+    u_drv.enable_ring(1, 1'b1);
+    both = u_axil.accept_cycle + 2;
+    u_drv.wait_records(14, JOB_TIMEOUT);
+    check_fetches(0, 16, 10);
+    check_fetches(1, 16, 4);
+    left[0]   = 4;
+    left[1]   = 4;
+    last_ring = -1;
+    for (int i = first; i < u_mem.ar_log.size(); i++) begin
+      int ring;
+      if (u_mem.ar_log[i].id != RID_DESC || (u_mem.ar_log[i].addr % DESC_BYTES) != 0) continue;
+      ring = (u_mem.ar_log[i].addr >= ENC_RING &&
+              u_mem.ar_log[i].addr < ENC_RING + 16 * DESC_BYTES) ? 1 : 0;
+      if (u_mem.ar_log[i].when > both && ring == last_ring && left[0] != 0 && left[1] != 0) begin
+        fail($sformatf("two fetches in a row from ring %0d with both rings waiting", ring));
+      end
+      left[ring]--;
+      last_ring = ring;
+    end
+    u_mem.rd_latency_min = 20;
+    u_mem.rd_latency_max = 60;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  bit background_reads;
+
+  // Keeps AXI4-Lite reads going, so reset also lands on a register access
+  task automatic background_reader();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    background_reads = 1'b1;
+    while (background_reads && !u_axil.aborted) u_axil.read(R_STATUS, data, resp);
+  endtask
+
+  // Resets in the given cycle, then accesses registers in the first cycle after
+  task automatic reset_and_recover();
+    logic [31:0] data;
+    logic [ 1:0] read_resp;
+    logic [ 1:0] write_resp;
+    logic [31:0] count = 32'h0000_0ABC;
+
+    note("reset asserted");
+    ptd_tb_top.apply_reset(8 + $urandom_range(8, 0));
+    background_reads = 1'b0;
+    u_axil.no_gap = 1'b1;
+    fork
+      u_axil.read(R_ID, data, read_resp);
+      u_axil.write(R_COAL_COUNT, count, 4'hF, write_resp);
+    join
+    u_axil.no_gap  = 1'b0;
+    u_axil.aborted = 1'b0;
+    if (read_resp !== RESP_OKAY || data !== ID_VALUE) begin
+      fail($sformatf("first-cycle read of ID gave %s, %08h", resp_name(read_resp), data));
+    end
+    if (write_resp !== RESP_OKAY) fail("first-cycle write of COAL_COUNT failed");
+    build_reset_table();
+    expect_reg(R_COAL_COUNT, count, "COAL_COUNT written in the first cycle");
+    check_reset_values("after reset", R_COAL_COUNT);
+    if (!u_mem.idle()) fail("AXI4 traffic left after reset");
+
+    // A clean job must run from the same memory
+    u_drv.reset_view();
+    pool.regions.delete();
+    start_rings(3, 3, 3);
+    void'(post_plain(0, 32'h5E_0001));
+    u_drv.doorbell(0);
+    finish_jobs();
+  endtask
+
+  task automatic test_reset_mid_half();
+    desc_t       d;
+    int unsigned delay = 1500;
+    int unsigned input_beats;
+
+    void'($value$plusargs("reset_delay=%d", delay));
+    start_rings(3, 3, 3);
+    d = desc_decode_long(32'h5E_1000, 32);
+    pool.attach_zero(d, 1'b0);
+    input_beats = (int'(d.in_addr % BEAT_BYTES) + int'(d.e) + BEAT_BYTES - 1) / BEAT_BYTES;
+    void'(submit_zero(0, d));
+    u_drv.doorbell(0);
+    while (u_mem.rd_beats[RID_INPUT] < input_beats) @(posedge clk);
+    idle(delay);
+    expect_field(R_STATUS, STATUS_BUSY, STATUS_BUSY, "BUSY before reset");
+    if (u_mem.wr_bursts[WID_HARD] != 0 || u_mem.b_count[WID_CPL] != 0) begin
+      fail("the job reached its output before the reset");
+    end
+    fork
+      background_reader();
+    join_none
+    idle(3);
+    reset_and_recover();
+  endtask
+
+  task automatic test_reset_mid_burst();
+    desc_t       d;
+    string       direction = "rd";
+    int unsigned id = RID_INPUT;
+    int unsigned beat = 5;
+
+    void'($value$plusargs("reset_dir=%s", direction));
+    void'($value$plusargs("reset_id=%d", id));
+    void'($value$plusargs("reset_beat=%d", beat));
+    start_rings(3, 3, 3);
+    d = desc_decode_long(32'h5E_2000, 2);
+    if (HARQ_EN) d.harq_mode = 2'd1;
+    pool.attach_zero(d, 1'b0);
+    void'(submit_zero(0, d));
+    u_drv.doorbell(0);
+    fork
+      background_reader();
+    join_none
+
+    // Stop in the chosen beat of a burst of the chosen ID
+    if (direction == "rd") begin
+      forever begin
+        @(posedge clk);
+        if (u_mem.r_active && u_mem.r_id == id && u_mem.rd_sent[id] == beat) break;
+      end
+    end else begin
+      forever begin
+        @(posedge clk);
+        if (u_mem.aw_queue.size() != 0 && u_mem.aw_queue[0].id == id &&
+            u_mem.aw_beats_taken == beat) begin
+          break;
+        end
+      end
+    end
+    reset_and_recover();
+  endtask
+
+  task automatic test_reset_idle();
+    test_reg_reset();
+    reset_and_recover();
+  endtask
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+  // Each test runs in a process of its own, which keeps the code Verilator
+  // generates for one process small.
+  string selected;
+  event  start;
+  bit    finished;
+
+  initial begin
+    pool             = new(u_mem.mem, HEAP);
+    plain_bad        = $test$plusargs("plain_jobs=bad");
+    background_reads = 1'b0;
+    finished         = 1'b0;
+  end
+
+  function automatic bit known(input string name);
+    string names[$] = '{
+        "reg_reset",
+        "reg_unmapped",
+        "reg_readonly",
+        "reg_strobes",
+        "bad_db",
+        "cfg_locked",
+        "param_checks",
+        "dec_zero",
+        "job_errors",
+        "fetch_err",
+        "irq_count",
+        "irq_timer",
+        "irq_error",
+        "irq_preempt",
+        "cpl_write_err",
+        "cpl_full",
+        "ring_wrap",
+        "db_during_fetch",
+        "reset_idle",
+        "reset_mid_half",
+        "reset_mid_burst"
+    };
+    foreach (names[i]) if (names[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic run(input string name);
+    if (!known(name)) fail($sformatf("no directed test named %s", name));
+    build_reset_table();
+    selected = name;
+    ->start;
+    while (!finished) @(posedge clk);
+  endtask
+
+  initial begin
+    @(start);
+    if (selected == "reg_reset") begin
+      test_reg_reset();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reg_unmapped") begin
+      test_reg_unmapped();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reg_readonly") begin
+      test_reg_readonly();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reg_strobes") begin
+      test_reg_strobes();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "bad_db") begin
+      test_bad_db();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cfg_locked") begin
+      test_cfg_locked();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "param_checks") begin
+      test_param_checks();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "dec_zero") begin
+      test_dec_zero();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "job_errors") begin
+      test_job_errors();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "fetch_err") begin
+      test_fetch_err();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "irq_count") begin
+      test_irq_count();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "irq_timer") begin
+      test_irq_timer();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "irq_error") begin
+      test_irq_error();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "irq_preempt") begin
+      test_irq_preempt();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cpl_write_err") begin
+      test_cpl_write_err();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cpl_full") begin
+      test_cpl_full();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "ring_wrap") begin
+      test_ring_wrap();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "db_during_fetch") begin
+      test_db_during_fetch();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reset_idle") begin
+      test_reset_idle();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reset_mid_half") begin
+      test_reset_mid_half();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reset_mid_burst") begin
+      test_reset_mid_burst();
+      finished = 1'b1;
+    end
+  end
+
+endmodule

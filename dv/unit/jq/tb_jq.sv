@@ -1,0 +1,1260 @@
+// =============================================================================
+// tb_jq.sv : register file and job queue testbench
+// =============================================================================
+
+module tb_jq
+  import ptd_pkg::*;
+  import jq_ref_pkg::*;
+#(
+    parameter bit ENCODER_EN  = 1'b1,
+    parameter bit HARQ_EN     = 1'b1,
+    parameter bit TABLE_EN    = 1'b1,
+    parameter bit SOFT_OUT_EN = 1'b1
+);
+
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int RANDOM_JOBS = 400;
+  localparam int PIPE_DEPTH = 4;
+
+  localparam addr_t DEC_BASE = 48'h0000_1000_0000;
+  localparam addr_t ENC_BASE = 48'h0000_2000_0000;
+  localparam addr_t CPL_BASE = 48'h0000_3000_0040;
+  localparam addr_t MOVED_BASE = 48'h0000_4000_0000;
+
+  localparam build_t OPT = '{
+      encoder: ENCODER_EN,
+      harq: HARQ_EN,
+      table_mode: TABLE_EN,
+      soft_export: SOFT_OUT_EN
+  };
+
+  // Set at declaration so that no process sees a clock edge or a released
+  // reset at time zero
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle;
+
+  initial forever #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                   awvalid;
+  logic                   awready;
+  logic [AXIL_ADDR_W-1:0] awaddr;
+  logic                   wvalid;
+  logic                   wready;
+  logic [AXIL_DATA_W-1:0] wdata;
+  logic [AXIL_STRB_W-1:0] wstrb;
+  logic                   bvalid;
+  logic                   bready;
+  logic [            1:0] bresp;
+  logic                   arvalid;
+  logic                   arready;
+  logic [AXIL_ADDR_W-1:0] araddr;
+  logic                   rvalid;
+  logic                   rready;
+  logic [AXIL_DATA_W-1:0] rdata;
+  logic [            1:0] rresp;
+  logic                   irq;
+
+  ptd_csr_if csr_regs ();
+  ptd_dma_rd_if desc_rd ();
+  ptd_dma_wr_if cpl_wr ();
+  ptd_job_if dec_job ();
+  ptd_job_if dec_done ();
+  ptd_job_if enc_job ();
+  ptd_job_if enc_done ();
+
+  ptd_csr #(
+      .ENCODER_EN (ENCODER_EN),
+      .HARQ_EN    (HARQ_EN),
+      .TABLE_EN   (TABLE_EN),
+      .SOFT_OUT_EN(SOFT_OUT_EN)
+  ) u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr (awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (wvalid),
+      .s_axil_wready (wready),
+      .s_axil_wdata  (wdata),
+      .s_axil_wstrb  (wstrb),
+      .s_axil_bvalid (bvalid),
+      .s_axil_bready (bready),
+      .s_axil_bresp  (bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr (araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (rvalid),
+      .s_axil_rready (rready),
+      .s_axil_rdata  (rdata),
+      .s_axil_rresp  (rresp),
+      .regs          (csr_regs.csr)
+  );
+
+  ptd_job_queue #(
+      .ENCODER_EN (ENCODER_EN),
+      .HARQ_EN    (HARQ_EN),
+      .TABLE_EN   (TABLE_EN),
+      .SOFT_OUT_EN(SOFT_OUT_EN)
+  ) u_job_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .regs    (csr_regs.jq),
+      .desc_rd (desc_rd.client),
+      .cpl_wr  (cpl_wr.client),
+      .dec_job (dec_job.src),
+      .dec_done(dec_done.dst),
+      .enc_job (enc_job.src),
+      .enc_done(enc_done.dst),
+      .irq     (irq)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ===========================================================================
+  // Software-visible state of the testbench
+  // ===========================================================================
+  typedef struct {
+    int          index;
+    int unsigned tag;
+    verdict_t    verdict;
+    fields_t     fields;
+  } submitted_t;
+
+  typedef struct {
+    int         status;
+    int         detail;
+    int         harq_state;
+    job_stats_t stats;
+  } outcome_t;
+
+  desc_t      slot              [2]   [int];
+  int         slot_fail         [2]   [int];
+  submitted_t submitted         [2]   [$];
+  outcome_t   outcome           [2]   [$];
+  int         dispatched        [2];
+  int         tb_prod           [2];
+  int         tb_fetch          [2];
+  int         ring_size         [2];
+  addr_t      ring_base         [2];
+  int         cpl_size;
+  int         cpl_prod;
+  int         cpl_phase;
+  int         cpl_cons_newest;
+  beat_t      cpl_mem           [int];
+  int         records;
+  int         records_by_ring   [2];
+  int         last_ok_cycle;
+  int         last_err_cycle;
+  int         last_fetch_ring;
+  bit         check_alternation;
+  int         alternation_grace;
+  int         fetch_wait_extra;
+  bit         inject_dma_errors;
+  bit         fast_downstream;
+  bit         hold_encoder;
+  int         cpl_fail_plan     [$];
+
+  function automatic void clear_model();
+    for (int ring = 0; ring < 2; ring++) begin
+      submitted[ring].delete();
+      outcome[ring].delete();
+      dispatched[ring] = 0;
+      tb_prod[ring]    = 0;
+      tb_fetch[ring]   = 0;
+      ring_size[ring]  = 2;
+      ring_base[ring]  = '0;
+    end
+    cpl_size        = 2;
+    cpl_prod        = 0;
+    cpl_phase       = 1;
+    cpl_cons_newest = 0;
+    cpl_mem.delete();
+    last_fetch_ring   = -1;
+    check_alternation = 0;
+    alternation_grace = 0;
+    fetch_wait_extra  = 0;
+    inject_dma_errors = 1;
+    fast_downstream   = 0;
+    hold_encoder      = 0;
+    cpl_fail_plan.delete();
+  endfunction
+
+  // ===========================================================================
+  // Descriptor read model
+  // ===========================================================================
+  bit rd_active;
+  int rd_wait;
+  int rd_beat;
+  int rd_ring;
+  int rd_index;
+  int rd_resp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_active = 0;
+      desc_rd.req_ready  <= 1'b0;
+      desc_rd.data_valid <= 1'b0;
+    end else begin
+      if (desc_rd.data_valid && desc_rd.data_ready) begin
+        if (desc_rd.data_last) rd_active = 0;
+        else rd_beat++;
+      end
+
+      if (desc_rd.req_valid && desc_rd.req_ready) begin
+        rd_ring = -1;
+        for (int ring = 0; ring < 2; ring++) begin
+          if (desc_rd.req_addr >= ring_base[ring] &&
+              desc_rd.req_addr < ring_base[ring] + (DESC_BYTES << ring_size[ring])) begin
+            rd_ring = ring;
+          end
+        end
+        if (rd_ring < 0) begin
+          fail($sformatf("descriptor read outside both rings at %h", desc_rd.req_addr));
+          rd_ring = 0;
+        end
+        rd_index = int'((desc_rd.req_addr - ring_base[rd_ring]) / DESC_BYTES);
+        if (desc_rd.req_len != DMA_LEN_W'(DESC_BYTES)) fail("descriptor read length");
+        if (rd_index != tb_fetch[rd_ring]) begin
+          fail($sformatf(
+               "ring %0d fetched index %0d, expected %0d", rd_ring, rd_index, tb_fetch[rd_ring]));
+        end
+        if (tb_fetch[rd_ring] == tb_prod[rd_ring])
+          fail($sformatf("ring %0d fetched past PROD", rd_ring));
+        if (check_alternation && alternation_grace > 0) begin
+          alternation_grace--;
+        end else if (check_alternation && rd_ring == last_fetch_ring &&
+                     tb_fetch[1-rd_ring] != tb_prod[1-rd_ring]) begin
+          fail("fetch did not alternate while both rings had work");
+        end
+        last_fetch_ring   = rd_ring;
+        tb_fetch[rd_ring] = (tb_fetch[rd_ring] + 1) % (1 << ring_size[rd_ring]);
+        rd_resp           = slot_fail[rd_ring].exists(rd_index) ? slot_fail[rd_ring][rd_index] : 0;
+        rd_active         = 1;
+        rd_beat           = 0;
+        rd_wait           = $urandom_range(2, 40) + fetch_wait_extra;
+      end
+
+      desc_rd.req_ready <= !rd_active && $urandom_range(0, 3) != 0;
+
+      if (!(desc_rd.data_valid && !desc_rd.data_ready)) begin
+        if (rd_active && rd_wait == 0 && $urandom_range(0, 3) != 0) begin
+          desc_rd.data_valid <= 1'b1;
+          desc_rd.data_resp  <= 2'(rd_resp);
+          desc_rd.data_err   <= rd_resp != 0;
+          desc_rd.data_last  <= rd_resp != 0 || rd_beat == DESC_BEATS - 1;
+          desc_rd.data_bytes <= (rd_resp != 0) ? '0 : (BEAT_OFS_W + 1)'(BEAT_BYTES);
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            desc_rd.data[b*8+:8] <= (rd_resp != 0) ? 8'($urandom) :
+                slot[rd_ring][rd_index][rd_beat*BEAT_BYTES+b];
+          end
+        end else begin
+          desc_rd.data_valid <= 1'b0;
+        end
+      end
+      if (rd_active && rd_wait > 0) rd_wait--;
+    end
+  end
+
+  // ===========================================================================
+  // Downstream pipelines
+  // ===========================================================================
+  typedef struct {
+    job_t job;
+    int   release_cycle;
+  } held_t;
+
+  held_t pipe[2][$];
+
+  // A token entering a stage is checked against what software submitted
+  function automatic void check_dispatch(int ring, job_t job);
+    submitted_t want;
+    if (dispatched[ring] >= submitted[ring].size()) begin
+      fail($sformatf("ring %0d dispatched a job nobody submitted", ring));
+      return;
+    end
+    want = submitted[ring][dispatched[ring]];
+    dispatched[ring]++;
+    if (want.verdict.status == ST_FETCH_ERR) want.tag = 0;
+    if (int'(job.ring) != ring || int'(job.ring_index) != want.index || job.tag != want.tag ||
+        int'(job.status) != want.verdict.status || int'(job.err_field) != want.verdict.field) begin
+      fail($sformatf(
+           "ring %0d token index %0d tag %h status %0d/%0d, expected %0d %h %0d/%0d",
+           ring,
+           job.ring_index,
+           job.tag,
+           job.status,
+           job.err_field,
+           want.index,
+           want.tag,
+           want.verdict.status,
+           want.verdict.field
+           ));
+    end
+    if (want.verdict.status == ST_OK && (int'(job.k) != want.fields.k ||
+        job.in_addr != ADDR_W'(want.fields.in_addr) || job.stats != '0)) begin
+      fail($sformatf("ring %0d token fields differ at index %0d", ring, want.index));
+    end
+  endfunction
+
+  // Stages return jobs in order, sometimes with a data-path error
+  function automatic job_t finish(int ring, job_t job);
+    outcome_t result;
+    if (job.status == ST_OK) begin
+      job.stats      = job_stats_t'($urandom);
+      job.harq_state = harq_state_e'($urandom_range(0, 2));
+      if (inject_dma_errors && $urandom_range(0, 7) == 0) begin
+        job.status    = ST_DMA_ERR;
+        job.err_field = {2'b00, 2'($urandom_range(2, 3)), 4'($urandom_range(1, 11))};
+      end
+    end
+    result.status     = int'(job.status);
+    result.detail     = int'(job.err_field);
+    result.harq_state = (ring == 0) ? int'(job.harq_state) : 0;
+    result.stats      = (ring == 0 && job.status == ST_OK) ? job.stats : '0;
+    outcome[ring].push_back(result);
+    return job;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe[0].delete();
+      dec_job.ready  <= 1'b0;
+      dec_done.valid <= 1'b0;
+    end else begin
+      if (dec_job.valid && dec_job.ready) begin
+        held_t entry;
+        check_dispatch(0, dec_job.job);
+        entry.job           = dec_job.job;
+        entry.release_cycle = cycle + $urandom_range(0, 120);
+        pipe[0].push_back(entry);
+      end
+      if (dec_done.valid && dec_done.ready) void'(pipe[0].pop_front());
+
+      dec_job.ready <= fast_downstream || (pipe[0].size() < PIPE_DEPTH && $urandom_range(
+          0, 3
+      ) != 0);
+      if (!(dec_done.valid && !dec_done.ready)) begin
+        if (pipe[0].size() != 0 && pipe[0][0].release_cycle <= cycle && $urandom_range(0, 1)) begin
+          dec_done.valid <= 1'b1;
+          dec_done.job   <= finish(0, pipe[0][0].job);
+          pipe[0][0].release_cycle = 1 << 30;
+        end else begin
+          dec_done.valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  if (ENCODER_EN) begin : g_encoder
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        pipe[1].delete();
+        enc_job.ready  <= 1'b0;
+        enc_done.valid <= 1'b0;
+      end else begin
+        if (enc_job.valid && enc_job.ready) begin
+          held_t entry;
+          check_dispatch(1, enc_job.job);
+          entry.job           = enc_job.job;
+          entry.release_cycle = cycle + $urandom_range(0, 80);
+          pipe[1].push_back(entry);
+        end
+        if (enc_done.valid && enc_done.ready) void'(pipe[1].pop_front());
+
+        enc_job.ready <= !hold_encoder &&
+            (fast_downstream || (pipe[1].size() < PIPE_DEPTH && $urandom_range(
+            0, 3
+        ) != 0));
+        if (!(enc_done.valid && !enc_done.ready)) begin
+          if (pipe[1].size() != 0 && pipe[1][0].release_cycle <= cycle && $urandom_range(
+                  0, 1
+              )) begin
+            enc_done.valid <= 1'b1;
+            enc_done.job   <= finish(1, pipe[1][0].job);
+            pipe[1][0].release_cycle = 1 << 30;
+          end else begin
+            enc_done.valid <= 1'b0;
+          end
+        end
+      end
+    end
+  end else begin : g_no_encoder
+    // as in ptd_top without the encoder
+    assign enc_job.ready  = 1'b0;
+    assign enc_done.valid = 1'b0;
+    assign enc_done.job   = '0;
+
+    always @(posedge clk) begin
+      if (enc_job.valid) fail("encode job dispatched without an encoder");
+    end
+  end
+
+  // ===========================================================================
+  // Completion record model
+  // ===========================================================================
+  bit    wr_req_seen;
+  bit    wr_data_seen;
+  int    wr_wait;
+  int    wr_index;
+  beat_t wr_data;
+
+  function automatic beat_t expected_record(int ring);
+    beat_t      record = '0;
+    submitted_t want;
+    outcome_t   result;
+    if (submitted[ring].size() == 0) begin
+      fail($sformatf("record for ring %0d with nothing submitted", ring));
+      return record;
+    end
+    want = submitted[ring].pop_front();
+    dispatched[ring]--;
+    if (ring == 0 || ENCODER_EN) begin
+      if (want.verdict.status != ST_OK) begin
+        result.status     = want.verdict.status;
+        result.detail     = want.verdict.field;
+        result.harq_state = 0;
+        result.stats      = '0;
+        void'(outcome[ring].pop_front());
+      end else begin
+        result = outcome[ring].pop_front();
+      end
+    end else begin
+      result.status     = want.verdict.status;
+      result.detail     = want.verdict.field;
+      result.harq_state = 0;
+      result.stats      = '0;
+    end
+    record[31:0]    = (want.verdict.status == ST_FETCH_ERR) ? 32'h0 : want.tag;
+    record[39:32]   = 8'(result.status);
+    record[47:40]   = 8'(result.detail);
+    record[48]      = 1'(ring);
+    record[53:52]   = 2'(result.harq_state);
+    record[79:64]   = 16'(want.index);
+    record[101:96]  = result.stats.half_used;
+    record[104]     = result.stats.crc_checked;
+    record[105]     = result.stats.crc_pass;
+    record[109:108] = result.stats.stop_reason;
+    record[124:112] = result.stats.flips;
+    record[255]     = 1'(cpl_phase);
+    return record;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_req_seen  = 0;
+      wr_data_seen = 0;
+      cpl_wr.req_ready  <= 1'b0;
+      cpl_wr.data_ready <= 1'b0;
+      cpl_wr.rsp_valid  <= 1'b0;
+    end else begin
+      if (cpl_wr.req_valid && cpl_wr.req_ready) begin
+        wr_req_seen = 1;
+        wr_wait     = $urandom_range(1, 30);
+        wr_index    = int'((cpl_wr.req_addr - CPL_BASE) / CPL_BYTES);
+        if (cpl_wr.req_addr != CPL_BASE + addr_t'(CPL_BYTES * cpl_prod)) begin
+          fail($sformatf("record written at %h, expected slot %0d", cpl_wr.req_addr, cpl_prod));
+        end
+        if (cpl_wr.req_len != DMA_LEN_W'(CPL_BYTES)) fail("record length");
+        if ((wr_index - cpl_cons_newest + (1 << cpl_size)) % (1 << cpl_size) >=
+            (1 << cpl_size) - 1) begin
+          fail("record written into a full completion ring");
+        end
+      end
+      if (cpl_wr.data_valid && cpl_wr.data_ready) begin
+        wr_data_seen = 1;
+        wr_data      = cpl_wr.data;
+        if (!cpl_wr.data_last) fail("record beat without last");
+      end
+      if (cpl_wr.rsp_valid && cpl_wr.rsp_ready) begin
+        if (!cpl_wr.rsp_err) begin
+          automatic beat_t want = expected_record(int'(wr_data[48]));
+          if (wr_data != want) begin
+            fail($sformatf("record %0d is %h, expected %h", cpl_prod, wr_data, want));
+          end
+          cpl_mem[cpl_prod] = wr_data;
+          records++;
+          records_by_ring[wr_data[48]]++;
+          last_ok_cycle = cycle;
+          cpl_prod      = (cpl_prod + 1) % (1 << cpl_size);
+          if (cpl_prod == 0) cpl_phase = 1 - cpl_phase;
+        end else begin
+          last_err_cycle = cycle;
+        end
+        wr_req_seen  = 0;
+        wr_data_seen = 0;
+      end
+
+      cpl_wr.req_ready  <= !wr_req_seen && $urandom_range(0, 2) != 0;
+      cpl_wr.data_ready <= !wr_data_seen && $urandom_range(0, 2) != 0;
+      if (!(cpl_wr.rsp_valid && !cpl_wr.rsp_ready)) begin
+        cpl_wr.rsp_valid <= 1'b0;
+        if (wr_req_seen && wr_data_seen) begin
+          if (wr_wait > 0) begin
+            wr_wait--;
+          end else begin
+            automatic int resp = cpl_fail_plan.size() != 0 ? cpl_fail_plan.pop_front() : 0;
+            cpl_wr.rsp_valid <= 1'b1;
+            cpl_wr.rsp_err   <= resp != 0;
+            cpl_wr.rsp_resp  <= 2'(resp);
+            wr_wait = 1 << 30;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Interrupt monitor
+  // ===========================================================================
+  logic irq_seen;
+  int   irq_rise_cycle;
+
+  always @(posedge clk) begin
+    irq_seen <= irq;
+    if (irq && !irq_seen) irq_rise_cycle = cycle;
+  end
+
+  // ===========================================================================
+  // AXI4-Lite manager
+  // ===========================================================================
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input logic [1:0] want = RESP_OKAY);
+    bit aw_done = 0;
+    bit w_done = 0;
+    int aw_delay = $urandom_range(0, 2);
+    int w_delay = $urandom_range(0, 2);
+    awaddr <= addr;
+    wdata  <= data;
+    wstrb  <= strb;
+    while (!(aw_done && w_done)) begin
+      awvalid <= !aw_done && aw_delay == 0;
+      wvalid  <= !w_done && w_delay == 0;
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1;
+      if (wvalid && wready) w_done = 1;
+      if (aw_delay > 0) aw_delay--;
+      if (w_delay > 0) w_delay--;
+    end
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    do begin
+      bready <= $urandom_range(0, 2) != 0;
+      @(posedge clk);
+    end while (!(bvalid && bready));
+    bready <= 1'b0;
+    if (bresp != want)
+      fail($sformatf("write %h gave response %0d, expected %0d", addr, bresp, want));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                          input logic [1:0] want = RESP_OKAY);
+    araddr  <= addr;
+    arvalid <= 1'b1;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    do begin
+      rready <= $urandom_range(0, 2) != 0;
+      @(posedge clk);
+    end while (!(rvalid && rready));
+    rready <= 1'b0;
+    data = rdata;
+    if (rresp != want)
+      fail($sformatf("read %h gave response %0d, expected %0d", addr, rresp, want));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] value;
+    reg_read(addr, value);
+    if (value !== want)
+      fail($sformatf("%s: register %h reads %h, expected %h", what, addr, value, want));
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Software helpers
+  // ===========================================================================
+  localparam logic [11:0] RING_REG[2] = '{12'h020, 12'h040};
+
+  function automatic logic [11:0] ring_reg(int ring, int offset);
+    return RING_REG[ring] + 12'(offset);
+  endfunction
+
+  task automatic setup_ring(input int ring, input addr_t base, input int log2_size);
+    reg_write(ring_reg(ring, 'h0C), 0);
+    reg_write(ring_reg(ring, 'h00), base[31:0]);
+    reg_write(ring_reg(ring, 'h04), 32'(base[47:32]));
+    reg_write(ring_reg(ring, 'h08), log2_size);
+    ring_base[ring] = base;
+    ring_size[ring] = log2_size;
+    tb_prod[ring]   = 0;
+    tb_fetch[ring]  = 0;
+  endtask
+
+  task automatic setup_cpl(input int log2_size);
+    reg_write(12'h060, CPL_BASE[31:0]);
+    reg_write(12'h064, 32'(CPL_BASE[47:32]));
+    reg_write(12'h068, log2_size);
+    cpl_size        = log2_size;
+    cpl_prod        = 0;
+    cpl_phase       = 1;
+    cpl_cons_newest = 0;
+    cpl_mem.delete();
+  endtask
+
+  task automatic enable(input int ring, input bit on);
+    reg_write(ring_reg(ring, 'h0C), 32'(on));
+  endtask
+
+  // Place one descriptor and ring the doorbell, waiting for ring space
+  task automatic submit(input int ring, input fields_t f, input int fetch_resp = 0,
+                        input bit doorbell = 1);
+    desc_t             d;
+    submitted_t        entry;
+    logic       [31:0] cons;
+    int                size = 1 << ring_size[ring];
+    reg_read(ring_reg(ring, 'h14), cons);
+    while ((tb_prod[ring] + 1) % size == int'(cons)) begin
+      service();
+      reg_read(ring_reg(ring, 'h14), cons);
+    end
+    f.tag = $urandom;
+    pack(f, d);
+    entry.index   = tb_prod[ring];
+    entry.tag     = f.tag;
+    entry.fields  = f;
+    entry.verdict = ref_check(d, ring, OPT);
+    if (fetch_resp != 0) begin
+      entry.verdict.status = ST_FETCH_ERR;
+      entry.verdict.field  = fetch_resp * 16;
+    end
+    slot[ring][entry.index]      = d;
+    slot_fail[ring][entry.index] = fetch_resp;
+    submitted[ring].push_back(entry);
+    tb_prod[ring] = (tb_prod[ring] + 1) % size;
+    if (doorbell) reg_write(ring_reg(ring, 'h10), tb_prod[ring]);
+  endtask
+
+  // Consume every record that memory shows as new, by its phase bit
+  int sw_cons;
+  int sw_phase;
+
+  task automatic service();
+    int seen = 0;
+    while (cpl_mem.exists(
+        sw_cons
+    ) && int'(cpl_mem[sw_cons][255]) == sw_phase) begin
+      sw_cons = (sw_cons + 1) % (1 << cpl_size);
+      if (sw_cons == 0) sw_phase = 1 - sw_phase;
+      seen++;
+    end
+    if (seen != 0) begin
+      cpl_cons_newest = sw_cons;
+      reg_write(12'h074, sw_cons);
+    end
+  endtask
+
+  task automatic drain(input string what);
+    logic [31:0] status;
+    int          waited = 0;
+    do begin
+      service();
+      wait_cycles(20);
+      reg_read(12'h00C, status);
+      waited++;
+    end while ((status[0] || submitted[0].size() + submitted[1].size() != 0) && waited < 2000);
+    service();
+    if (waited >= 2000) fail($sformatf("%s: queue did not drain", what));
+    for (int ring = 0; ring < 2; ring++) begin
+      expect_reg(ring_reg(ring, 'h14), tb_prod[ring], $sformatf("%s ring %0d CONS", what, ring));
+    end
+    expect_reg(12'h070, cpl_prod, $sformatf("%s CPL_PROD", what));
+  endtask
+
+  function automatic fields_t legal_job(int ring);
+    fields_t f = (ring == 0) ? base_decode() : base_encode();
+    set_k(f, 8 * $urandom_range(5, 768));
+    if (TABLE_EN && $urandom_range(0, 3) == 0) f.ilv = 1;
+    if (HARQ_EN && ring == 0) f.harq = $urandom_range(0, 2);
+    return f;
+  endfunction
+
+  function automatic fields_t bad_job(int ring);
+    fields_t f = legal_job(ring);
+    f.memory = 1;
+    return f;
+  endfunction
+
+  function automatic fields_t broken_job(int ring);
+    fields_t f = legal_job(ring);
+    unique case ($urandom_range(
+        0, 5
+    ))
+      0: f.k = f.k + 4;
+      1: f.memory = 1;
+      2: f.f1 = 2;
+      3: f.e = 1;
+      4: f.half_limit = 0;
+      default: f.out_addr[60] = 1'b1;
+    endcase
+    return f;
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic test_reset_values();
+    logic [31:0] capability;
+    capability = {8'd0, 8'd48, 4'd0, 4'd8, 4'd0, SOFT_OUT_EN, TABLE_EN, HARQ_EN, ENCODER_EN};
+    expect_reg(12'h000, 32'h5054_4443, "ID");
+    expect_reg(12'h004, 32'h0001_0000, "VERSION");
+    expect_reg(12'h008, capability, "CAPABILITY");
+    expect_reg(12'h00C, 0, "STATUS");
+    for (int ring = 0; ring < 2; ring++) begin
+      expect_reg(ring_reg(ring, 'h00), 0, "BASE_LO");
+      expect_reg(ring_reg(ring, 'h04), 0, "BASE_HI");
+      expect_reg(ring_reg(ring, 'h08), 1, "SIZE");
+      expect_reg(ring_reg(ring, 'h0C), 0, "CTRL");
+      expect_reg(ring_reg(ring, 'h10), 0, "PROD");
+      expect_reg(ring_reg(ring, 'h14), 0, "CONS");
+    end
+    expect_reg(12'h060, 0, "CPL_BASE_LO");
+    expect_reg(12'h064, 0, "CPL_BASE_HI");
+    expect_reg(12'h068, 1, "CPL_SIZE");
+    expect_reg(12'h070, 0, "CPL_PROD");
+    expect_reg(12'h074, 0, "CPL_CONS");
+    expect_reg(12'h080, 0, "IRQ_STATUS");
+    expect_reg(12'h084, 0, "IRQ_MASK");
+    expect_reg(12'h088, 1, "COAL_COUNT");
+    expect_reg(12'h08C, 0, "COAL_TIMEOUT");
+    expect_reg(12'h090, 0, "CPL_ERR");
+    expect_reg(12'h094, 0, "CPL_ERR_INDEX");
+  endtask
+
+  task automatic test_register_access();
+    logic [31:0] value;
+    logic [11:0] unmapped[] = '{
+        12'h010,
+        12'h01C,
+        12'h038,
+        12'h058,
+        12'h06C,
+        12'h078,
+        12'h098,
+        12'h100,
+        12'hFFC
+    };
+    logic [11:0] read_only[] = '{
+        12'h000,
+        12'h004,
+        12'h008,
+        12'h00C,
+        12'h034,
+        12'h054,
+        12'h070,
+        12'h094
+    };
+
+    // unmapped offsets
+    foreach (unmapped[i]) begin
+      reg_read(unmapped[i], value, RESP_SLVERR);
+      if (value != 0) fail($sformatf("unmapped read %h returned %h", unmapped[i], value));
+      reg_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, RESP_SLVERR);
+    end
+
+    // read-only registers keep their value
+    foreach (read_only[i]) begin
+      logic [31:0] previous;
+      reg_read(read_only[i], previous);
+      reg_write(read_only[i], ~previous);
+      expect_reg(read_only[i], previous, "read-only write");
+    end
+
+    // field masks
+    reg_write(12'h020, 32'hFFFF_FFFF);
+    expect_reg(12'h020, 32'hFFFF_FF80, "DEC_BASE_LO mask");
+    reg_write(12'h024, 32'hFFFF_FFFF);
+    expect_reg(12'h024, 32'h0000_FFFF, "DEC_BASE_HI mask");
+    reg_write(12'h060, 32'hFFFF_FFFF);
+    expect_reg(12'h060, 32'hFFFF_FFE0, "CPL_BASE_LO mask");
+    reg_write(12'h048, 32'h0000_000F);
+    expect_reg(12'h048, 15, "ENC_SIZE 15");
+    reg_write(12'h048, 0);
+    expect_reg(12'h048, 15, "ENC_SIZE 0 ignored");
+    reg_write(12'h048, 32'h0000_0030);
+    expect_reg(12'h048, 15, "ENC_SIZE field 0 ignored");
+    reg_write(12'h084, 32'hFFFF_FFFF);
+    expect_reg(12'h084, 32'hF, "IRQ_MASK mask");
+    reg_write(12'h088, 32'hFFFF_FFFF);
+    expect_reg(12'h088, 32'hFFFF, "COAL_COUNT mask");
+    reg_write(12'h08C, 32'hFFFF_FFFF);
+    expect_reg(12'h08C, 32'hFF_FFFF, "COAL_TIMEOUT mask");
+    reg_write(12'h084, 0);
+    reg_write(12'h088, 1);
+    reg_write(12'h08C, 0);
+
+    // byte strobes
+    reg_write(12'h040, 32'h0000_0000);
+    reg_write(12'h040, 32'hAABB_CCDD, 4'b0010);
+    expect_reg(12'h040, 32'h0000_CC00, "strobe byte 1");
+    reg_write(12'h040, 32'h1122_3344, 4'b1000);
+    expect_reg(12'h040, 32'h1100_CC00, "strobe byte 3");
+    reg_write(12'h040, 32'hFFFF_FFFF, 4'b0000);
+    expect_reg(12'h040, 32'h1100_CC00, "no strobes");
+
+    // producer index limits and BAD_DB
+    reg_write(12'h048, 3);
+    reg_write(12'h050, 7);
+    expect_reg(12'h050, 7, "PROD at size - 1");
+    reg_write(12'h050, 8);
+    expect_reg(12'h050, 7, "PROD at size ignored");
+    expect_reg(12'h04C, 32'h100, "BAD_DB set");
+    reg_write(12'h04C, 32'h0);
+    expect_reg(12'h04C, 32'h100, "BAD_DB kept by a zero write");
+    reg_write(12'h04C, 32'h100);
+    expect_reg(12'h04C, 32'h0, "BAD_DB cleared");
+    reg_write(12'h050, 32'h0001_0003);
+    expect_reg(12'h050, 3, "PROD upper bits ignored");
+    reg_write(12'h050, 32'h0000_0102, 4'b0001);
+    expect_reg(12'h050, 2, "PROD byte strobe");
+
+    // an accepted base or size write zeroes the indexes
+    reg_write(12'h040, 32'h0000_1000);
+    expect_reg(12'h050, 0, "PROD zeroed by base write");
+
+    // configuration is locked while enabled, PROD is not
+    reg_write(12'h04C, 1);
+    reg_write(12'h040, 32'h0000_2000);
+    expect_reg(12'h040, 32'h0000_1000, "BASE locked while enabled");
+    reg_write(12'h048, 5);
+    expect_reg(12'h048, 3, "SIZE locked while enabled");
+    reg_write(12'h060, 32'h0000_0100);
+    expect_reg(12'h060, 32'hFFFF_FFE0, "CPL_BASE locked while a ring is enabled");
+    reg_write(12'h04C, 0);
+
+    // completion ring consumer limits
+    reg_write(12'h068, 2);
+    reg_write(12'h074, 3);
+    expect_reg(12'h074, 3, "CPL_CONS at size - 1");
+    reg_write(12'h074, 4);
+    expect_reg(12'h074, 3, "CPL_CONS at size ignored");
+
+    // IRQ_STATUS and CPL_ERR hold nothing once the ring is empty again
+    reg_write(12'h074, 0);
+    reg_write(12'h080, 32'hF);
+    expect_reg(12'h080, 0, "IRQ_STATUS clear");
+    reg_write(12'h090, 32'h1);
+    expect_reg(12'h090, 0, "CPL_ERR clear");
+  endtask
+
+  task automatic configure_rings(input int dec_log2, input int enc_log2, input int cpl_log2);
+    setup_ring(0, DEC_BASE, dec_log2);
+    setup_ring(1, ENC_BASE, enc_log2);
+    setup_cpl(cpl_log2);
+    sw_cons  = 0;
+    sw_phase = 1;
+    reg_write(12'h084, 0);
+    reg_write(12'h088, 1);
+    reg_write(12'h08C, 0);
+    reg_write(12'h080, 32'h7);
+  endtask
+
+  task automatic test_traffic(input int jobs);
+    configure_rings(3, 2, 3);
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < jobs; n++) begin
+      automatic int ring = $urandom_range(0, 1);
+      automatic int pick = $urandom_range(0, 9);
+      if (pick < 7) submit(ring, legal_job(ring));
+      else if (pick < 9) submit(ring, broken_job(ring));
+      else submit(ring, legal_job(ring), $urandom_range(2, 3));
+      if ($urandom_range(0, 2) == 0) service();
+      if ($urandom_range(0, 7) == 0) wait_cycles($urandom_range(0, 200));
+    end
+    drain("traffic");
+  endtask
+
+  task automatic test_alternation();
+    configure_rings(3, 3, 4);
+    for (int n = 0; n < 6; n++) begin
+      submit(0, legal_job(0), 0, 0);
+      submit(1, legal_job(1), 0, 0);
+    end
+    reg_write(ring_reg(0, 'h10), tb_prod[0]);
+    reg_write(ring_reg(1, 'h10), tb_prod[1]);
+
+    // The fetch already decided when ring 0 comes on is not judged, and the
+    // stages take every job at once so that neither ring waits for its slot.
+    fast_downstream = 1;
+    enable(1, 1);
+    enable(0, 1);
+    alternation_grace = 1;
+    check_alternation = 1;
+    drain("alternation");
+    check_alternation = 0;
+    fast_downstream   = 0;
+  endtask
+
+  // Decode jobs pass while the encoder takes nothing
+  task automatic test_blocked_encoder();
+    int base;
+    configure_rings(3, 3, 4);
+    hold_encoder = 1;
+    enable(0, 1);
+    enable(1, 1);
+    base = records_by_ring[0];
+    submit(1, legal_job(1));
+    submit(1, legal_job(1));
+    for (int n = 0; n < 5; n++) submit(0, legal_job(0));
+    wait (records_by_ring[0] == base + 5);
+    if (ENCODER_EN && pipe[1].size() != 0) fail("encoder took a job while held");
+    hold_encoder = 0;
+    drain("blocked encoder");
+  endtask
+
+  // The completion ring keeps one slot empty and stalls behind it
+  task automatic test_ring_full();
+    configure_rings(3, 3, 2);
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < 6; n++) submit(n % 2, legal_job(n % 2));
+    wait_cycles(3000);
+    expect_reg(12'h070, 3, "CPL_PROD stops at size - 1");
+    expect_reg(12'h00C, 1, "BUSY while stalled");
+    drain("ring full");
+  endtask
+
+  task automatic test_cpl_error();
+    logic [31:0] value;
+    int          index;
+    configure_rings(3, 3, 3);
+    reg_write(12'h084, 32'h8);
+    enable(0, 1);
+    submit(0, legal_job(0));
+    drain("before error");
+    index = cpl_prod;
+    cpl_fail_plan.push_back(2);
+    submit(0, legal_job(0));
+    wait (last_err_cycle > last_ok_cycle && cpl_fail_plan.size() == 0);
+    wait_cycles(4);
+    if (irq_rise_cycle != last_err_cycle + 2) begin
+      fail($sformatf("CPL_WRITE interrupt after %0d cycles", irq_rise_cycle - last_err_cycle));
+    end
+    expect_reg(12'h090, 32'h21, "CPL_ERR valid with SLVERR");
+    expect_reg(12'h094, index, "CPL_ERR_INDEX");
+    reg_read(12'h080, value);
+    if (!value[3]) fail("IRQ_STATUS.CPL_WRITE not set");
+    expect_reg(12'h070, index, "CPL_PROD held");
+    expect_reg(12'h00C, 1, "BUSY while held");
+    wait_cycles(200);
+    if (!irq) fail("irq dropped while CPL_ERR is set");
+    expect_reg(12'h070, index, "CPL_PROD still held");
+
+    // a second failure on the retry, then success
+    cpl_fail_plan.push_back(3);
+    reg_write(12'h090, 32'h1);
+    wait (cpl_fail_plan.size() == 0);
+    wait_cycles(60);
+    expect_reg(12'h090, 32'h31, "CPL_ERR valid with DECERR");
+    reg_write(12'h090, 32'h1);
+    drain("after error");
+    expect_reg(12'h090, 32'h30, "CPL_ERR cleared, RESP kept");
+    reg_read(12'h080, value);
+    if (value[3]) fail("IRQ_STATUS.CPL_WRITE after retry");
+    reg_write(12'h084, 0);
+  endtask
+
+  task automatic test_interrupts();
+    int base;
+    configure_rings(3, 3, 4);
+    inject_dma_errors = 0;
+    enable(0, 1);
+
+    // COUNT
+    reg_write(12'h088, 3);
+    reg_write(12'h084, 32'h1);
+    base = records;
+    submit(0, legal_job(0));
+    submit(0, legal_job(0));
+    wait (records == base + 2);
+    wait_cycles(50);
+    if (irq) fail("COUNT interrupt below the threshold");
+    submit(0, legal_job(0));
+    wait (records == base + 3);
+    wait_cycles(5);
+    if (irq_rise_cycle != last_ok_cycle + 3) begin
+      fail($sformatf("COUNT interrupt after %0d cycles", irq_rise_cycle - last_ok_cycle));
+    end
+    reg_write(12'h080, 32'h1);
+    expect_reg(12'h080, 32'h1, "COUNT stays while it holds");
+    reg_write(12'h074, cpl_prod);
+    sw_cons = cpl_prod;
+    reg_write(12'h080, 32'h1);
+    expect_reg(12'h080, 32'h0, "COUNT cleared");
+    wait_cycles(3);
+    if (irq) fail("irq still set after COUNT cleared");
+
+    // COUNT = 0 disables the cause
+    reg_write(12'h088, 0);
+    submit(0, legal_job(0));
+    wait (records == base + 4);
+    wait_cycles(20);
+    if (irq) fail("COUNT interrupt with COAL_COUNT 0");
+    reg_write(12'h074, cpl_prod);
+    sw_cons = cpl_prod;
+
+    // TIMER
+    reg_write(12'h08C, 100);
+    reg_write(12'h084, 32'h2);
+    submit(0, legal_job(0));
+    wait (records == base + 5);
+    wait_cycles(110);
+    if (irq_rise_cycle != last_ok_cycle + 100 + 3) begin
+      fail($sformatf("TIMER interrupt after %0d cycles", irq_rise_cycle - last_ok_cycle));
+    end
+    expect_reg(12'h080, 32'h2, "TIMER set");
+    reg_write(12'h074, cpl_prod);
+    sw_cons = cpl_prod;
+    reg_write(12'h080, 32'h2);
+    expect_reg(12'h080, 32'h0, "TIMER cleared");
+
+    // a CPL_CONS write restarts the age
+    submit(0, legal_job(0));
+    submit(0, legal_job(0));
+    wait (records == base + 7);
+    reg_write(12'h074, (cpl_prod + 15) % 16);
+    sw_cons = (cpl_prod + 15) % 16;
+    reg_write(12'h080, 32'h2);
+    wait_cycles(50);
+    expect_reg(12'h080, 32'h0, "TIMER restarted by CPL_CONS");
+    wait_cycles(80);
+    expect_reg(12'h080, 32'h2, "TIMER after restart");
+    reg_write(12'h074, cpl_prod);
+    sw_cons = cpl_prod;
+    reg_write(12'h080, 32'h2);
+    reg_write(12'h08C, 0);
+
+    // ERROR at once, independent of the count
+    reg_write(12'h088, 16'hFFFF);
+    reg_write(12'h084, 32'h4);
+    submit(0, bad_job(0));
+    wait (records == base + 8);
+    wait_cycles(5);
+    if (irq_rise_cycle != last_ok_cycle + 3) begin
+      fail($sformatf("ERROR interrupt after %0d cycles", irq_rise_cycle - last_ok_cycle));
+    end
+    submit(0, legal_job(0));
+    wait (records == base + 9);
+    reg_write(12'h074, cpl_prod);
+    sw_cons = cpl_prod;
+    reg_write(12'h080, 32'h4);
+    expect_reg(12'h080, 32'h0, "ERROR cleared once consumed");
+
+    // a pending error survives a W1C while unconsumed
+    submit(0, legal_job(0));
+    submit(0, bad_job(0));
+    wait (records == base + 11);
+    reg_write(12'h074, (cpl_prod + 15) % 16);
+    reg_write(12'h080, 32'h4);
+    expect_reg(12'h080, 32'h4, "ERROR kept while pending");
+    reg_write(12'h074, cpl_prod);
+    sw_cons = cpl_prod;
+    reg_write(12'h080, 32'h4);
+    expect_reg(12'h080, 32'h0, "ERROR cleared");
+    reg_write(12'h084, 0);
+    reg_write(12'h088, 1);
+    drain("interrupts");
+    inject_dma_errors = 1;
+  endtask
+
+  // Base write on a disabled ring while its last fetch is in flight
+  task automatic test_stale_fetch();
+    int previous;
+    configure_rings(3, 3, 4);
+    enable(0, 1);
+    submit(0, legal_job(0));
+    submit(0, legal_job(0));
+    drain("stale setup");
+    fetch_wait_extra = 400;
+    previous = tb_fetch[0];
+    submit(0, legal_job(0));
+    wait (tb_fetch[0] != previous);
+    enable(0, 0);
+    reg_write(12'h020, MOVED_BASE[31:0]);
+    reg_write(12'h024, 32'(MOVED_BASE[47:32]));
+    ring_base[0]     = MOVED_BASE;
+    tb_prod[0]       = 0;
+    tb_fetch[0]      = 0;
+    fetch_wait_extra = 0;
+    expect_reg(12'h00C, 1, "BUSY during the late fetch");
+    wait_cycles(600);
+    expect_reg(12'h034, 0, "CONS stays at zero after the late fetch");
+    expect_reg(12'h030, 0, "PROD zeroed");
+    drain("stale fetch");
+    enable(0, 1);
+    submit(0, legal_job(0));
+    submit(0, legal_job(0));
+    drain("moved ring");
+  endtask
+
+  // CPL configuration is ignored while a job is held
+  task automatic test_cpl_lock();
+    configure_rings(3, 3, 4);
+    enable(0, 1);
+    cpl_fail_plan.push_back(2);
+    submit(0, legal_job(0));
+    wait (cpl_fail_plan.size() == 0);
+    enable(0, 0);
+    wait_cycles(50);
+    reg_write(12'h068, 6);
+    expect_reg(12'h068, 4, "CPL_SIZE locked while busy");
+    reg_write(12'h090, 1);
+    drain("cpl lock");
+    reg_write(12'h068, 5);
+    expect_reg(12'h068, 5, "CPL_SIZE accepted when idle");
+    expect_reg(12'h070, 0, "CPL_PROD zeroed");
+    expect_reg(12'h074, 0, "CPL_CONS zeroed");
+    cpl_size = 5;
+    cpl_prod = 0;
+    cpl_phase = 1;
+    cpl_cons_newest = 0;
+    cpl_mem.delete();
+    sw_cons  = 0;
+    sw_phase = 1;
+    enable(0, 1);
+    for (int n = 0; n < 3; n++) submit(0, legal_job(0));
+    drain("new completion ring");
+  endtask
+
+  // Reset in traffic, then an access in the first cycle after it
+  task automatic test_reset_in_traffic();
+    logic [31:0] value;
+    configure_rings(3, 2, 3);
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < 5; n++) begin
+      submit(0, legal_job(0));
+      submit(1, legal_job(1));
+    end
+    wait_cycles($urandom_range(20, 300));
+
+    // a write address without its data is left hanging across the reset
+    awaddr  <= 12'h020;
+    awvalid <= 1'b1;
+    @(posedge clk);
+    while (!awready) @(posedge clk);
+    awvalid <= 1'b0;
+    araddr  <= 12'h000;
+    arvalid <= 1'b1;
+    rready  <= 1'b0;
+    @(posedge clk);
+    while (!arready) @(posedge clk);
+    arvalid <= 1'b0;
+
+    rst_n   <= 1'b0;
+    wait_cycles(3);
+    clear_model();
+    records_by_ring = '{0, 0};
+
+    // read presented in the first cycle with rst_n high
+    rst_n   <= 1'b1;
+    araddr  <= 12'h000;
+    arvalid <= 1'b1;
+    @(posedge clk);
+    if (!arready) fail("read not accepted in the first cycle after reset");
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    rready <= 1'b0;
+    if (rdata != 32'h5054_4443 || rresp != RESP_OKAY) fail("first read after reset");
+
+    // a write in the first cycle after a second reset
+    rst_n <= 1'b0;
+    wait_cycles(2);
+    rst_n   <= 1'b1;
+    awaddr  <= 12'h084;
+    awvalid <= 1'b1;
+    wdata   <= 32'h5;
+    wstrb   <= 4'hF;
+    wvalid  <= 1'b1;
+    @(posedge clk);
+    if (!awready || !wready) fail("write not accepted in the first cycle after reset");
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    bready <= 1'b0;
+    expect_reg(12'h084, 5, "first write after reset");
+    expect_reg(12'h020, 0, "hanging write address dropped");
+    reg_write(12'h084, 0);
+
+    test_reset_values();
+    configure_rings(3, 2, 3);
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < 12; n++) submit(n % 2, legal_job(n % 2));
+    drain("after reset");
+    if (records_by_ring[0] != 6 || records_by_ring[1] != 6) fail("records after reset");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    records = 0;
+    records_by_ring = '{0, 0};
+    last_ok_cycle = 0;
+    last_err_cycle = 0;
+    clear_model();
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    test_reset_values();
+    test_register_access();
+    test_traffic(RANDOM_JOBS);
+    test_alternation();
+    test_blocked_encoder();
+    test_ring_full();
+    test_cpl_error();
+    test_interrupts();
+    test_stale_fetch();
+    test_cpl_lock();
+    test_reset_in_traffic();
+
+    $display("records %0d, after the mid-traffic reset %0d decode and %0d encode", records,
+             records_by_ring[0], records_by_ring[1]);
+    if (errors != 0) $fatal(1, "tb_jq FAILED with %0d errors", errors);
+    $display("tb_jq PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "tb_jq watchdog expired");
+  end
+
+endmodule
