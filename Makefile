@@ -30,7 +30,7 @@ VSIM_RUN   := +verilator+rand+reset+2
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # =============================================================================
 # Lint
