@@ -158,7 +158,8 @@ CAPABILITY      2       TABLE: table-mode interleaving present
 CAPABILITY      3       SOFT_OUT: soft-output export present
 CAPABILITY      11:8    ENGINES: number of SISO engines (8)
 CAPABILITY      23:16   ADDR_W: address width (48)
-STATUS          0       BUSY: a job is held anywhere in the block
+STATUS          0       BUSY: from the start of a descriptor fetch until
+                        the write response of the last record
 x_BASE_LO       31:0    Base address bits 31:0. Bits 6:0 of a descriptor ring
                         base and bits 4:0 of the completion ring base read as
                         zero.
@@ -178,7 +179,8 @@ COAL_COUNT      15:0    Count threshold, 0 disables the count cause
 COAL_TIMEOUT    23:0    Age threshold in cycles, 0 disables the timer cause
 CPL_ERR         0       VALID (W1C): a completion-record write failed
 CPL_ERR         5:4     RESP: AXI response of the failed write
-CPL_ERR_INDEX   15:0    Completion ring index of the failed record
+CPL_ERR_INDEX   15:0    Completion ring index of the failed record. RESP
+                        and INDEX keep their values after VALID is cleared.
 ==============  ======  =========================================================
 
 3.3 Configuration writes
@@ -194,7 +196,8 @@ A write of a producer index equal to or above the ring size is ignored and
 sets BAD_DB. A producer index can be written while the ring is disabled, and
 fetching starts when ENABLE is set. Clearing ENABLE stops new fetches. Jobs
 already fetched complete normally. A CPL_CONS write of a value equal to or
-above the completion ring size is ignored.
+above the completion ring size is ignored and does not restart the age
+counter of section 6.
 
 4. Rings
 ========
@@ -209,8 +212,10 @@ whenever PROD differs from CONS, ENABLE is set and its fetch stage can take a
 job. CONS advances by one once the descriptor has been read, whether the read
 succeeded or not, and the slot can then be reused by software. Software keeps
 at most size - 1 descriptors in a ring, so the ring is empty when PROD equals
-CONS. When both rings have descriptors waiting, fetches alternate between
-them.
+CONS. Each ring stages at most one fetched job that has not yet entered its
+pipeline, and the ring is not fetched again until that job has moved on.
+When both rings have descriptors waiting and room to stage them, fetches
+alternate between them, so a busy encoder never stalls decoding.
 
 4.2 Completion ring
 -------------------
@@ -421,8 +426,9 @@ order of its ring and completes with its status.
 Code  Field         Accepted values                                  Applies to
 ====  ============  ===============================================  ==============
 1     OP            1 on the decode ring, 2 on the encode ring.      both
-                    UNSUPPORTED on the encode ring when ENCODER
-                    is left out.
+                    When ENCODER is left out, every descriptor of
+                    the encode ring that can be read completes
+                    UNSUPPORTED with this code.
 2     K             Multiple of 8, 40 to 6,144                       both
 3     WINDOWS       0, 1, 2, 4 or 8, and K/M even                    decode
 4     MEMORY        2 or 3                                           both

@@ -86,3 +86,19 @@ if { [info exists ::env(TIMING_FOCUS)] } {
       -fields {fanout slew cap} -digits 1 -corner WC >> $report_file
   }
 }
+
+# Units of a hierarchical design named in TIMING_UNITS (instance names)
+if { [info exists ::env(TIMING_UNITS)] } {
+  set data_pins [all_registers -data_pins]
+  foreach unit $::env(TIMING_UNITS) {
+    set pins {}
+    foreach pin $data_pins {
+      if { [string match "$unit/*" [get_full_name $pin]] } {
+        lappend pins $pin
+      }
+    }
+    report_paths "worst paths into $unit ([llength $pins] pins)" \
+      [find_timing_paths -path_delay max -to $pins -group_path_count 3 \
+         -endpoint_path_count 1 -sort_by_slack -corner WC]
+  }
+}

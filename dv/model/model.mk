@@ -12,15 +12,15 @@ MODEL_SRC := $(wildcard $(MODEL_DIR)/*.py $(MODEL_DIR)/ptd_model/*.py)
 .PHONY: test-model cases accuracy
 
 test-model:
-	$(PYTHON) $(MODEL_DIR)/test_model.py
+	$(PYTHON) -B $(MODEL_DIR)/test_model.py
 
 cases: $(CASES:%=$(BUILD)/cases/%/info.txt)
 
 # info.txt is written last, so it stands for the whole case directory
 $(BUILD)/cases/%/info.txt: $(CASE_DIR)/%.json $(MODEL_SRC)
-	$(PYTHON) $(MODEL_DIR)/gen_case.py $< $(@D)
+	$(PYTHON) -B $(MODEL_DIR)/gen_case.py $< $(@D)
 
-# Runs for about an hour on eight cores, outside CI
+# About 15 minutes on eight idle cores, outside CI
 accuracy:
 	mkdir -p $(BUILD)
-	$(PYTHON) $(MODEL_DIR)/accuracy.py --out $(BUILD)/accuracy.txt
+	$(PYTHON) -B $(MODEL_DIR)/accuracy.py --out $(BUILD)/accuracy.txt

@@ -91,13 +91,19 @@ The results below were measured by the make target named in each row.
 | Encoder, K = 6,144, E = 18,444, 200-cycle memory | 47.05 bits per cycle | 16 | `make test-enc` (`perf`) |
 | Encoder, K = 6,144, rate 0.95 | 16.50 bits per cycle | 16 | `make test-enc` (`perf095`) |
 | Encoder, K = 504, E = 531 | 2.55 bits per cycle | 16 | `make test-enc` (`perf504`) |
+| Accuracy, K = 6,144, rate 1/3, 6 iterations, 2,000 frames per point: gap to float log-MAP at FER 1e-2 (scale 12/16 in every half-iteration, 8 windows) | 0.316 dB (fixed 0.864 dB, float 0.548 dB) | <= 0.3 dB | `make accuracy` (outside CI, about 63 minutes on a loaded 8-core machine) |
 | QPP generator conflict-free permutation, K <= 64 | proven, bounded depth 49 to 78, 14 configurations | proof | `make formal` (outside CI) |
 
-Not measured yet: the accuracy target (FER 1e-2 within 0.3 dB of log-MAP, `make
-accuracy`), timing at 450 MHz after layout, and line and branch coverage.
+Not measured yet: timing at 450 MHz after layout, the bit-exact match of the
+RTL on 200 sampled frames across the size range, and line and branch coverage.
 
 ## Known issues
 
+* The accuracy target is missed narrowly: the fixed-point decoder is 0.316
+  dB from the floating-point log-MAP model at FER 1e-2 with a scale factor of
+  12/16 in every half-iteration and an LLR gain of 6 (`make accuracy`). The
+  statistical uncertainty at 2,000 frames is a few hundredths of a dB. Other
+  scale schedules have not been measured.
 * The half-iteration takes K/(2M) + 34 cycles against the required
   K/(2M) + 32 (`make test-array`). Four cycles are read latency of the
   permutation network, 28 are inside the engine and its registered enable.
