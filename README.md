@@ -37,14 +37,15 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 
 ## Build and test
 
-The test command is `make ci`, which runs the three targets below. `.ci/run`
-installs what is missing and calls it.
+The test command is `make -j4 ci`, which runs the four targets below side by
+side. `.ci/run` installs what is missing and calls it.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build with the four options left out. Waivers are in `rtl/lint/ptd_lint.vlt`, each with its reason. |
 | `make test` | Unit tests and top-level tests in parallel. A target listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
+| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the tree and requires its unit test to fail. |
 
 Outside CI: `make -C syn synth DESIGN_NAME=<module>` (OpenROAD flow on ASAP7),
 `make accuracy` (FER curves of the fixed-point and floating-point models).
