@@ -87,15 +87,22 @@ if { [info exists ::env(TIMING_FOCUS)] } {
   }
 }
 
-# Units of a hierarchical design named in TIMING_UNITS (instance names)
+# Units of a hierarchical design named in TIMING_UNITS (instance names).
+# Small units are flattened into their parent, so a register name can start
+# with the instance name and a dot as well as a slash.
 if { [info exists ::env(TIMING_UNITS)] } {
   set data_pins [all_registers -data_pins]
   foreach unit $::env(TIMING_UNITS) {
     set pins {}
     foreach pin $data_pins {
-      if { [string match "$unit/*" [get_full_name $pin]] } {
+      set name [get_full_name $pin]
+      if { [string match "$unit/*" $name] || [string match "$unit.*" $name] } {
         lappend pins $pin
       }
+    }
+    if { $pins eq {} } {
+      puts "no registers under $unit"
+      continue
     }
     report_paths "worst paths into $unit ([llength $pins] pins)" \
       [find_timing_paths -path_delay max -to $pins -group_path_count 3 \

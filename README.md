@@ -128,12 +128,14 @@ RTL on 200 sampled frames across the size range, and line and branch coverage.
 * The job-queue proof of `make formal` (nothing lost or duplicated) does not
   finish within its time limit, so it fails. The QPP proof passes.
 * Coverage and formal runs are not part of CI yet.
-* No layout has been run. Synthesis in the OpenROAD flow with timing at the
-  slow corner before placement gave positive setup slack at 2,222 ps for
-  eleven units (AGU, CSR, de-rate-matcher, DMA, encoder, extrinsic store,
-  iteration control, job queue, channel store, output, permutation network;
-  worst +370 ps in the job queue), but those runs used flat-port wrappers
-  that are not in the repository, so `make -C syn synth` does not reproduce
-  them yet. The SISO engine, the array and the full top were not timed.
+* No layout of the block has been run. Synthesis in the OpenROAD flow with
+  timing at the slow corner before placement gave positive setup slack at
+  2,222 ps for every unit and for `ptd_top` with hierarchy kept (1.25 million
+  cells, worst +664 ps); the SISO engine alone was also placed (worst +612 ps,
+  its radix-4 loop +1,073 ps). These runs used flat-port wrappers that are not
+  in the repository, so `make -C syn synth` does not reproduce them yet, and
+  nothing was timed after clock-tree synthesis or routing. The tightest path
+  (1,550 ps before placement) runs from the array's write buffer through the
+  permutation network's conflict check.
 * The table RAM (two slots, about 160 kbit) and the encoder buffers (about
   90 kbit) are larger than first planned.
