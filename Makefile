@@ -76,6 +76,7 @@ include dv/unit/jq/jq.mk
 include dv/model/model.mk
 include dv/tb/tb.mk
 include formal/formal.mk
+include dv/cov/cov.mk
 
 test:
 	@mkdir -p $(BUILD)

@@ -46,7 +46,7 @@ DMA_RUN_FLAGS := +verilator+rand+reset+2
 
 $(DMA_BUILD)/Vptd_dma_tb: $(DMA_RTL) $(DMA_CHK) $(DMA_TB) $(DMA_DIR)/dma.mk
 	@mkdir -p $(DMA_BUILD)
-	verilator $(DMA_VFLAGS) $(DMA_RTL) $(DMA_CHK) $(DMA_TB)
+	$(VERILATOR) $(DMA_VFLAGS) $(DMA_RTL) $(DMA_CHK) $(DMA_TB)
 
 test-dma: $(DMA_BUILD)/Vptd_dma_tb
 	@for seed in $(DMA_SEEDS); do \

@@ -1,0 +1,45 @@
+# =============================================================================
+# cov.mk : line, branch and cover-point coverage of the RTL
+# =============================================================================
+
+COV_DIR   := dv/cov
+COV_BUILD := $(BUILD)/cov
+COV_DATA  := $(COV_BUILD)/data
+
+# Unit and top-level targets rerun with coverage, every simulation target of
+# make test
+COV_TESTS = $(filter-out test-regs test-model,$(TESTS))
+
+COV_SOURCES := $(CURDIR)/$(COV_DIR)/ptd_cov_file.cpp \
+               $(COV_DIR)/ptd_cov_hook.sv \
+               $(COV_DIR)/ptd_cov_top.sv \
+               $(COV_DIR)/ptd_cov_check.sv \
+               $(COV_DIR)/ptd_cov_perm.sv \
+               $(COV_DIR)/ptd_cov_iter.sv \
+               $(COV_DIR)/ptd_cov_bind.sv
+
+# The counters in combinational blocks make Verilator report a loop
+# (UNOPTFLAT) in units that build with -Wall, which make lint checks without them
+COV_VERILATOR := $(VERILATOR) --coverage-line --coverage-user -Wno-UNOPTFLAT $(COV_SOURCES)
+
+.PHONY: coverage coverage-runs coverage-report
+
+# Every test target must pass (or fail as listed in known_fail.txt), then the
+# report checks the data and the figures
+coverage:
+	rm -rf $(COV_DATA) $(COV_BUILD)/report.txt
+	mkdir -p $(COV_DATA)
+	@start=$$(date +%s); \
+	PTD_COV_DIR=$(abspath $(COV_DATA)) $(MAKE) --no-print-directory coverage-runs \
+	  BUILD=$(COV_BUILD) VERILATOR="$(COV_VERILATOR)"; status=$$?; \
+	echo "coverage runs: $$(( $$(date +%s) - start )) s" | tee $(COV_BUILD)/wall.txt; \
+	exit $$status
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-runs:
+	@scripts/run_tests.sh $(BUILD)/test_summary.txt $(JOBS) $(COV_TESTS)
+
+coverage-report:
+	$(PYTHON) -B $(COV_DIR)/cov_report.py --data $(COV_DATA) --build $(COV_BUILD) \
+	  --summary $(COV_BUILD)/test_summary.txt --plan doc/test_plan.rst \
+	  --exclusions $(COV_DIR)/exclusions.txt | tee $(COV_BUILD)/report.txt
