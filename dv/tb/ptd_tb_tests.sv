@@ -1615,6 +1615,47 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // Reset sweep
+  // ===========================================================================
+  // Two K = 40 jobs with the CRC on, one stopping at its half-iteration limit
+  // and one stopping early, with a reset a further cycle after the first input
+  // read each time. Every reset must leave the block as section 2.2 gives it.
+  task automatic test_reset_sweep();
+    desc_t       at_limit;
+    desc_t       early;
+    int unsigned first = 0;
+    int unsigned last = 400;
+    int unsigned step = 1;
+    int unsigned beats;
+
+    void'($value$plusargs("reset_first=%d", first));
+    void'($value$plusargs("reset_last=%d", last));
+    void'($value$plusargs("reset_step=%d", step));
+    // The rings stay set up across the resets, because recovery sets them up
+    start_rings(3, 3, 3);
+    for (int unsigned delay = first; delay <= last; delay += step) begin
+      at_limit            = desc_decode_k40(32'h5E_3000 + delay, 0, 0);
+      at_limit.crc_len    = 5'd8;
+      at_limit.crc_poly   = 24'h00_009B;
+      at_limit.half_limit = 6'd1;
+      at_limit.min_half   = 6'd1;
+      early               = at_limit;
+      early.tag           = 32'h5E_4000 + delay;
+      early.half_limit    = 6'd4;
+      early.min_half      = 6'd2;
+      pool.attach_zero(at_limit, 1'b0);
+      pool.attach_zero(early, 1'b0);
+      void'(submit_zero(0, at_limit));
+      void'(submit_zero(0, early));
+      beats = u_mem.rd_beats[RID_INPUT];
+      u_drv.doorbell(0);
+      while (u_mem.rd_beats[RID_INPUT] == beats) @(posedge clk);
+      idle(delay);
+      reset_and_recover();
+    end
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
   // Each test runs in a process of its own, which keeps the code Verilator
@@ -1652,7 +1693,8 @@ module ptd_tb_tests
         "db_during_fetch",
         "reset_idle",
         "reset_mid_half",
-        "reset_mid_burst"
+        "reset_mid_burst",
+        "reset_sweep"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -1830,6 +1872,14 @@ module ptd_tb_tests
     @(start);
     if (selected == "reset_mid_burst") begin
       test_reset_mid_burst();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reset_sweep") begin
+      test_reset_sweep();
       finished = 1'b1;
     end
   end
