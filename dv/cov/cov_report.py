@@ -29,6 +29,7 @@ COVER_FILE = re.compile(r"^dv/cov/[^/]+\.sv$")
 COVER_NAME = re.compile(r"^(?:.*\.)?u_cov_\w+\.(.+)$")
 PLAN_ROW = re.compile(r"^``(ptd_cov_\w+\.[^`]+)``\s")
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
+BUILD_NAME = "cov"
 
 
 def fail(errors, text):
@@ -40,9 +41,9 @@ def target_of(command):
     """Test target of a run, from the path of its binary under the build."""
     binary = command.split()[0] if command.split() else ""
     parts = os.path.normpath(binary).split(os.sep)
-    if "cov" not in parts:
+    if BUILD_NAME not in parts[:-1]:
         return None
-    unit = parts[parts.index("cov") + 1]
+    unit = parts[parts.index(BUILD_NAME) + 1]
     return "test-top" if unit.startswith("tb_") else f"test-{unit}"
 
 
@@ -58,6 +59,11 @@ def run_label(command):
     return target
 
 
+def cover_module(point):
+    """Module of a cover point; a parameterized copy carries a suffix."""
+    return point.get("page", "").split("/")[-1].split("__")[0]
+
+
 def cover_hits(path):
     """Cover points that one run hit."""
     hits = set()
@@ -71,8 +77,7 @@ def cover_hits(path):
             point = parse_point(match.group(1))
             name = COVER_NAME.match(point.get("h", ""))
             if point.get("t") == "user" and name:
-                module = point.get("page", "").split("/")[-1]
-                hits.add(f"{module}.{name.group(1)}")
+                hits.add(f"{cover_module(point)}.{name.group(1)}")
     return hits
 
 
@@ -122,6 +127,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     args = parser.parse_args()
     errors = []
+    global BUILD_NAME
+    BUILD_NAME = os.path.basename(os.path.normpath(args.build))
 
     # Test results
     targets = []
@@ -199,8 +206,7 @@ def main():
                 if not name:
                     fail(errors, f"{merged}:{number}: cover point outside a cover module")
                     continue
-                module = point.get("page", "").split("/")[-1]
-                full = f"{module}.{name.group(1)}"
+                full = f"{cover_module(point)}.{name.group(1)}"
                 cover_points[full] = cover_points.get(full, 0) + count
 
     # Exclusions

@@ -11,6 +11,8 @@ module ptd_cov_top #(
     input logic clk,
     input logic rst_n,
 
+    // Only the error bit of a response and some record fields have points
+    /* verilator lint_off UNUSEDSIGNAL */
     // AXI4 responses
     input logic       rvalid,
     input logic       rready,
@@ -25,6 +27,7 @@ module ptd_cov_top #(
     input logic         record_valid,
     input logic         record_ready,
     input logic [255:0] record,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // registers
     input logic [ 3:0] irq_status,
@@ -49,92 +52,115 @@ module ptd_cov_top #(
     input logic [ 1:0] done_harq
 );
 
-  // Status codes, field codes and transfer codes of the specification
-  localparam int unsigned STATUSES = 6;
-  localparam int unsigned ST_OK = 0;
-  localparam int unsigned ST_BAD_FIELD = 1;
-  localparam int unsigned ST_UNSUPPORTED = 2;
-  localparam int unsigned ST_DMA_ERR = 4;
-  localparam int unsigned ST_FETCH_ERR = 5;
-
-  localparam int unsigned BAD_FIELDS = 17;
-  localparam int unsigned BAD_FIELD_CODE[BAD_FIELDS] = '{
-      1, 2, 3, 4, 5, 6, 8, 9, 10, 11, 12, 14, 15, 16, 17, 18, 19
-  };
-  localparam int unsigned UNSUPPORTED_FIELDS = 4;
-  localparam int unsigned UNSUPPORTED_CODE[UNSUPPORTED_FIELDS] = '{1, 7, 12, 13};
-  localparam int unsigned JOB_XFERS = 8;
-  localparam int unsigned JOB_XFER_CODE[JOB_XFERS] = '{1, 2, 3, 4, 8, 9, 10, 11};
-
-  localparam int unsigned CLIENTS = 5;
-  localparam int unsigned IRQ_CAUSES = 4;
-  localparam int unsigned STOP_REASONS = 3;
-  localparam int unsigned WINDOW_CHOICES = 4;
-  localparam int unsigned WINDOW_COUNT[WINDOW_CHOICES] = '{1, 2, 4, 8};
-
   // ===========================================================================
   // Record fields
   // ===========================================================================
+  // A field that does not apply reads as a code that no point looks for
+  localparam logic [7:0] NO_FIELD = 8'hFF;
+  localparam logic [3:0] NO_XFER = 4'hF;
+
   logic       record_fire;
   logic [7:0] status;
   logic [7:0] detail;
   logic       ring;
   logic [1:0] stop_reason;
+  logic [7:0] bad_field;
+  logic [7:0] unsupported;
+  logic [3:0] dma_err;
+  logic [3:0] fetch_err;
+  logic       decode_ok;
 
   assign record_fire = rst_n && record_valid && record_ready;
   assign status      = record[32+:8];
   assign detail      = record[40+:8];
   assign ring        = record[48];
   assign stop_reason = record[108+:2];
+  assign bad_field   = (record_fire && status == 8'd1) ? detail : NO_FIELD;
+  assign unsupported = (record_fire && status == 8'd2) ? detail : NO_FIELD;
+  assign dma_err     = (record_fire && status == 8'd4) ? detail[3:0] : NO_XFER;
+  assign fetch_err   = (record_fire && status == 8'd5) ? detail[3:0] : NO_XFER;
+  assign decode_ok   = record_fire && status == 8'd0 && !ring;
 
-  for (genvar s = 0; s < STATUSES; s++) begin : g_status
-    c_status: cover property (@(posedge clk) record_fire && status == 8'(s));
-  end
+  // Status of each record
+  c_status_ok: cover property (@(posedge clk) record_fire && status == 8'd0);
+  c_status_bad_field: cover property (@(posedge clk) record_fire && status == 8'd1);
+  c_status_unsupported: cover property (@(posedge clk) record_fire && status == 8'd2);
+  c_status_bad_table: cover property (@(posedge clk) record_fire && status == 8'd3);
+  c_status_dma_err: cover property (@(posedge clk) record_fire && status == 8'd4);
+  c_status_fetch_err: cover property (@(posedge clk) record_fire && status == 8'd5);
 
-  for (genvar f = 0; f < BAD_FIELDS; f++) begin : g_bad_field
-    c_bad_field: cover property (@(posedge clk)
-        record_fire && status == 8'(ST_BAD_FIELD) && detail == 8'(BAD_FIELD_CODE[f]));
-  end
+  // Failing field of BAD_FIELD
+  c_bad_field_op: cover property (@(posedge clk) bad_field == 8'd1);
+  c_bad_field_k: cover property (@(posedge clk) bad_field == 8'd2);
+  c_bad_field_windows: cover property (@(posedge clk) bad_field == 8'd3);
+  c_bad_field_memory: cover property (@(posedge clk) bad_field == 8'd4);
+  c_bad_field_poly_fb: cover property (@(posedge clk) bad_field == 8'd5);
+  c_bad_field_poly_ff: cover property (@(posedge clk) bad_field == 8'd6);
+  c_bad_field_qpp: cover property (@(posedge clk) bad_field == 8'd8);
+  c_bad_field_e: cover property (@(posedge clk) bad_field == 8'd9);
+  c_bad_field_k0: cover property (@(posedge clk) bad_field == 8'd10);
+  c_bad_field_mask: cover property (@(posedge clk) bad_field == 8'd11);
+  c_bad_field_harq_mode: cover property (@(posedge clk) bad_field == 8'd12);
+  c_bad_field_in_shift: cover property (@(posedge clk) bad_field == 8'd14);
+  c_bad_field_half_limit: cover property (@(posedge clk) bad_field == 8'd15);
+  c_bad_field_min_half: cover property (@(posedge clk) bad_field == 8'd16);
+  c_bad_field_crc: cover property (@(posedge clk) bad_field == 8'd17);
+  c_bad_field_scale: cover property (@(posedge clk) bad_field == 8'd18);
+  c_bad_field_addr: cover property (@(posedge clk) bad_field == 8'd19);
 
-  for (genvar f = 0; f < UNSUPPORTED_FIELDS; f++) begin : g_unsupported
-    c_unsupported: cover property (@(posedge clk)
-        record_fire && status == 8'(ST_UNSUPPORTED) && detail == 8'(UNSUPPORTED_CODE[f]));
-  end
+  // Failing field of UNSUPPORTED
+  c_unsupported_op: cover property (@(posedge clk) unsupported == 8'd1);
+  c_unsupported_ilv_mode: cover property (@(posedge clk) unsupported == 8'd7);
+  c_unsupported_harq_mode: cover property (@(posedge clk) unsupported == 8'd12);
+  c_unsupported_soft_out: cover property (@(posedge clk) unsupported == 8'd13);
 
-  for (genvar x = 0; x < JOB_XFERS; x++) begin : g_dma_err
-    c_dma_err: cover property (@(posedge clk)
-        record_fire && status == 8'(ST_DMA_ERR) && detail[3:0] == 4'(JOB_XFER_CODE[x]));
-  end
+  // Failing transfer of DMA_ERR and FETCH_ERR
+  c_dma_err_input: cover property (@(posedge clk) dma_err == 4'd1);
+  c_dma_err_harq_read: cover property (@(posedge clk) dma_err == 4'd2);
+  c_dma_err_table: cover property (@(posedge clk) dma_err == 4'd3);
+  c_dma_err_encoder_input: cover property (@(posedge clk) dma_err == 4'd4);
+  c_dma_err_harq_write: cover property (@(posedge clk) dma_err == 4'd8);
+  c_dma_err_hard: cover property (@(posedge clk) dma_err == 4'd9);
+  c_dma_err_soft: cover property (@(posedge clk) dma_err == 4'd10);
+  c_dma_err_encoder_output: cover property (@(posedge clk) dma_err == 4'd11);
+  c_fetch_err_descriptor: cover property (@(posedge clk) fetch_err == 4'd0);
 
-  c_fetch_err: cover property (@(posedge clk)
-      record_fire && status == 8'(ST_FETCH_ERR) && detail[3:0] == 4'd0);
-
-  for (genvar r = 0; r < STOP_REASONS; r++) begin : g_stop
-    c_stop: cover property (@(posedge clk)
-        record_fire && status == 8'(ST_OK) && !ring && stop_reason == 2'(r));
-  end
+  // Stop reason of decode jobs that completed
+  c_stop_limit: cover property (@(posedge clk) decode_ok && stop_reason == 2'd0);
+  c_stop_crc: cover property (@(posedge clk) decode_ok && stop_reason == 2'd1);
+  c_stop_stability: cover property (@(posedge clk) decode_ok && stop_reason == 2'd2);
 
   // A decode job completes in the build without the four options
   c_minimal_build: cover property (@(posedge clk)
-      !ENCODER_EN && !HARQ_EN && !TABLE_EN && !SOFT_OUT_EN &&
-      record_fire && status == 8'(ST_OK) && !ring);
+      !ENCODER_EN && !HARQ_EN && !TABLE_EN && !SOFT_OUT_EN && decode_ok);
 
   // ===========================================================================
   // Error response on each DMA client
   // ===========================================================================
-  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
-    c_read_err: cover property (@(posedge clk)
-        rst_n && rvalid && rready && rid == 4'(c) && rresp[1]);
-    c_write_err: cover property (@(posedge clk)
-        rst_n && bvalid && bready && bid == 4'(c) && bresp[1]);
-  end
+  logic read_err;
+  logic write_err;
+
+  assign read_err  = rst_n && rvalid && rready && rresp[1];
+  assign write_err = rst_n && bvalid && bready && bresp[1];
+
+  c_read_err_descriptor: cover property (@(posedge clk) read_err && rid == 4'd0);
+  c_read_err_input: cover property (@(posedge clk) read_err && rid == 4'd1);
+  c_read_err_harq: cover property (@(posedge clk) read_err && rid == 4'd2);
+  c_read_err_table: cover property (@(posedge clk) read_err && rid == 4'd3);
+  c_read_err_encoder: cover property (@(posedge clk) read_err && rid == 4'd4);
+  c_write_err_harq: cover property (@(posedge clk) write_err && bid == 4'd0);
+  c_write_err_hard: cover property (@(posedge clk) write_err && bid == 4'd1);
+  c_write_err_soft: cover property (@(posedge clk) write_err && bid == 4'd2);
+  c_write_err_record: cover property (@(posedge clk) write_err && bid == 4'd3);
+  c_write_err_encoder: cover property (@(posedge clk) write_err && bid == 4'd4);
 
   // ===========================================================================
   // Interrupt causes and the completion ring
   // ===========================================================================
-  for (genvar i = 0; i < IRQ_CAUSES; i++) begin : g_irq
-    c_irq_cause: cover property (@(posedge clk) rst_n && irq_status[i]);
-  end
+  c_irq_count: cover property (@(posedge clk) rst_n && irq_status[0]);
+  c_irq_timer: cover property (@(posedge clk) rst_n && irq_status[1]);
+  c_irq_error: cover property (@(posedge clk) rst_n && irq_status[2]);
+  c_irq_cpl_write: cover property (@(posedge clk) rst_n && irq_status[3]);
 
   logic [15:0] size_mask;
   logic        cpl_full;
@@ -150,12 +176,12 @@ module ptd_cov_top #(
   // ===========================================================================
   logic done_ok;
 
-  assign done_ok = rst_n && done_valid && done_ready && done_status == 8'(ST_OK);
+  assign done_ok = rst_n && done_valid && done_ready && done_status == 8'd0;
 
-  for (genvar w = 0; w < WINDOW_CHOICES; w++) begin : g_windows
-    c_windows: cover property (@(posedge clk)
-        done_ok && done_windows == 4'(WINDOW_COUNT[w]));
-  end
+  c_windows_1: cover property (@(posedge clk) done_ok && done_windows == 4'd1);
+  c_windows_2: cover property (@(posedge clk) done_ok && done_windows == 4'd2);
+  c_windows_4: cover property (@(posedge clk) done_ok && done_windows == 4'd4);
+  c_windows_8: cover property (@(posedge clk) done_ok && done_windows == 4'd8);
 
   c_memory_2: cover property (@(posedge clk) done_ok && done_memory == 2'd2);
   c_memory_3: cover property (@(posedge clk) done_ok && done_memory == 2'd3);
