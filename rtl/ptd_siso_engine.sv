@@ -244,13 +244,14 @@ module ptd_siso_engine
   logic        [    SUB_IDX_W-1:0] rd_sub;
   logic        [PAIR_IN_SUB_W-1:0] rd_index;
   logic                            rd_first;
-  logic                            data_set;
-  logic        [PAIR_IN_SUB_W-1:0] data_index;
   pair_data_t                      data_word;
   metric_vec_t                     alpha_word;
 
+  // The step data is read without a register, because the backward branch
+  // metrics have room for the select in their stage
   ptd_siso_swbuf #(
-      .WIDTH($bits(pair_data_t))
+      .WIDTH   ($bits(pair_data_t)),
+      .READ_REG(1'b0)
   ) u_data_buf (
       .clk     (clk),
       .en      (en),
@@ -263,7 +264,6 @@ module ptd_siso_engine
       .rd_data (data_word)
   );
 
-  // Alpha is read one cycle after the step data, when the LLR unit needs it
   ptd_siso_swbuf #(
       .WIDTH($bits(metric_vec_t))
   ) u_alpha_buf (
@@ -273,8 +273,8 @@ module ptd_siso_engine
       .wr_set  (fwd_tag.set),
       .wr_index(fwd_tag.index),
       .wr_data (fwd_metric),
-      .rd_set  (data_set),
-      .rd_index(data_index),
+      .rd_set  (rd_sub[0]),
+      .rd_index(rd_index),
       .rd_data (alpha_word)
   );
 
@@ -375,29 +375,10 @@ module ptd_siso_engine
     logic [SUB_IDX_W-1:0] sub;
   } bwd_tag_t;
 
-  logic                   data_valid;
-  logic                   data_first;
-  bwd_tag_t               data_tag;
   branch_t    [PATHS-1:0] bwd_branch;
   logic                   bwd_valid;
   bwd_tag_t               bwd_tag;
   pair_side_t             bwd_side;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) data_valid <= 1'b0;
-    else if (en) data_valid <= rd_active;
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      data_first       <= rd_first;
-      data_tag.last    <= rd_index == '0;
-      data_tag.win_end <= (rd_index == '0) & (rd_sub == sub_last);
-      data_tag.sub     <= rd_sub;
-      data_set         <= rd_sub[0];
-      data_index       <= rd_index;
-    end
-  end
 
   ptd_siso_bmu u_bwd_bmu (
       .clk   (clk),
@@ -408,18 +389,20 @@ module ptd_siso_engine
       .branch(bwd_branch)
   );
 
-  assign beta_load = data_valid & data_first;
+  assign beta_load = rd_active & rd_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) bwd_valid <= 1'b0;
-    else if (en) bwd_valid <= data_valid;
+    else if (en) bwd_valid <= rd_active;
   end
 
   always_ff @(posedge clk) begin
     if (en) begin
-      bwd_tag       <= data_tag;
-      bwd_side.lsa  <= data_word.lsa;
-      bwd_side.pass <= data_word.pass;
+      bwd_tag.last    <= rd_index == '0;
+      bwd_tag.win_end <= (rd_index == '0) & (rd_sub == sub_last);
+      bwd_tag.sub     <= rd_sub;
+      bwd_side.lsa    <= data_word.lsa;
+      bwd_side.pass   <= data_word.pass;
     end
   end
 

@@ -35,51 +35,28 @@ module ptd_siso_llr
   endfunction
 
   // ===========================================================================
-  // Stage 1: metrics relative to state 0
+  // Stage 1: path metrics
   // ===========================================================================
   // The difference to state 0 is exact because the spread stays under 512,
-  // so the sums below need no modulo compare.
-  logic                    rel_valid;
-  logic                    rel_last;
-  metric_vec_t             alpha_rel;
-  metric_vec_t             beta_rel;
-  branch_t     [PATHS-1:0] rel_branch;
-  pair_side_t              rel_side;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rel_valid <= 1'b0;
-      rel_last  <= 1'b0;
-    end else if (en) begin
-      rel_valid <= in_valid;
-      rel_last  <= in_valid & in_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      alpha_rel  <= normalise(alpha);
-      beta_rel   <= normalise(beta);
-      rel_branch <= branch;
-      rel_side   <= in_side;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 2: path metrics
-  // ===========================================================================
+  // so the sums below need no modulo compare. The 10-bit differences and the
+  // 12-bit sum share one stage.
   logic                     sum_valid;
   logic                     sum_last;
+  metric_vec_t              alpha_rel;
+  metric_vec_t              beta_rel;
   path_metric_t [PATHS-1:0] sum_metric;
   pair_side_t               sum_side;
+
+  assign alpha_rel = normalise(alpha);
+  assign beta_rel  = normalise(beta);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sum_valid <= 1'b0;
       sum_last  <= 1'b0;
     end else if (en) begin
-      sum_valid <= rel_valid;
-      sum_last  <= rel_last;
+      sum_valid <= in_valid;
+      sum_last  <= in_valid & in_last;
     end
   end
 
@@ -87,14 +64,14 @@ module ptd_siso_llr
     if (en) begin
       for (int path = 0; path < PATHS; path++) begin
         sum_metric[path] <= PATH_METRIC_W'($signed(alpha_rel[path_src(path)])) +
-            PATH_METRIC_W'(rel_branch[path]) + PATH_METRIC_W'($signed(beta_rel[path_dst(path)]));
+            PATH_METRIC_W'(branch[path]) + PATH_METRIC_W'($signed(beta_rel[path_dst(path)]));
       end
-      sum_side <= rel_side;
+      sum_side <= in_side;
     end
   end
 
   // ===========================================================================
-  // Stage 3: split by input bit, first two max levels
+  // Stage 2: split by input bit, first two max levels
   // ===========================================================================
   // Groups 0 and 1 take the even-step paths with u0 = 0 and u0 = 1, groups 2
   // and 3 the odd-step paths by u1. From one state the two values of a0 (or of
@@ -154,7 +131,7 @@ module ptd_siso_llr
   end
 
   // ===========================================================================
-  // Stage 4: last two max levels
+  // Stage 3: last two max levels
   // ===========================================================================
   logic               best_valid;
   logic               best_last;
@@ -179,7 +156,7 @@ module ptd_siso_llr
   end
 
   // ===========================================================================
-  // Stage 5: Lapp and Le
+  // Stage 4: Lapp and Le
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -6,7 +6,8 @@ module ptd_siso_swbuf
   import ptd_pkg::*;
   import ptd_siso_pkg::*;
 #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH    = 8,
+    parameter bit          READ_REG = 1'b1
 ) (
     input  logic                     clk,
     input  logic                     en,
@@ -25,8 +26,12 @@ module ptd_siso_swbuf
     if (en && wr_valid) store[wr_set][wr_index] <= wr_data;
   end
 
-  always_ff @(posedge clk) begin
-    if (en) rd_data <= store[rd_set][rd_index];
+  if (READ_REG) begin : g_read_reg
+    always_ff @(posedge clk) begin
+      if (en) rd_data <= store[rd_set][rd_index];
+    end
+  end else begin : g_read_comb
+    assign rd_data = store[rd_set][rd_index];
   end
 
 endmodule

@@ -31,9 +31,9 @@ module ptd_siso_engine_chk
     input branch_t     [        PATHS-1:0] fwd_branch,
     input metric_vec_t                     fwd_metric,
     // backward recursion
-    input logic                            data_valid,
-    input logic                            data_set,
-    input logic        [PAIR_IN_SUB_W-1:0] data_index,
+    input logic                            read_valid,
+    input logic                            read_set,
+    input logic        [PAIR_IN_SUB_W-1:0] read_index,
     input logic                            beta_load,
     input metric_vec_t                     bend_hold,
     input logic                            bwd_valid,
@@ -327,18 +327,18 @@ module ptd_siso_engine_chk
   // ===========================================================================
   // Sub-window buffer
   // ===========================================================================
-  // An entry is live from its forward write until its alpha read, which is
-  // the later of the two backward reads. A write must not hit a live entry.
+  // An entry is live from its forward write until the backward read of its
+  // step data and alpha. A write must not hit a live entry.
   logic [1:0][SUBWIN_PAIRS-1:0] live;
   logic                         write_hits_live;
 
   assign write_hits_live = live[fwd_set][fwd_index] &&
-      !(data_valid && data_set == fwd_set && data_index == fwd_index);
+      !(read_valid && read_set == fwd_set && read_index == fwd_index);
 
   always_ff @(posedge clk) begin
     if (!rst_n) live <= '0;
     else if (en) begin
-      if (data_valid) live[data_set][data_index] <= 1'b0;
+      if (read_valid) live[read_set][read_index] <= 1'b0;
       if (fwd_valid) live[fwd_set][fwd_index] <= 1'b1;
     end
   end
@@ -349,7 +349,7 @@ module ptd_siso_engine_chk
 
   a_swbuf_read_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      en && data_valid |-> live[data_set][data_index]);
+      en && read_valid |-> live[read_set][read_index]);
 
 endmodule
 
@@ -377,9 +377,9 @@ bind ptd_siso_engine ptd_siso_engine_chk u_chk (
     .fwd_index   (fwd_tag.index),
     .fwd_branch  (fwd_branch),
     .fwd_metric  (fwd_metric),
-    .data_valid  (data_valid),
-    .data_set    (data_set),
-    .data_index  (data_index),
+    .read_valid  (rd_active),
+    .read_set    (rd_sub[0]),
+    .read_index  (rd_index),
     .beta_load   (beta_load),
     .bend_hold   (bend_hold),
     .bwd_valid   (bwd_valid),

@@ -271,9 +271,11 @@ def saturated_inputs(rng, steps, pattern):
 
 
 def test_saturated(path, seed):
+    # Feedback 11 and feedforward 15 octal read with D^0 first is 0x9 and 0xB,
+    # the same code as 1+D^3 and 1+D+D^3. Read with D^0 last it is 0x9 and 0xD.
     rng = np.random.default_rng(seed)
     vectors = VectorFile(path)
-    for poly_fb, poly_ff in [(0x9, 0xB), (0xD, 0xB), (0xB, 0x9)]:
+    for poly_fb, poly_ff in [(0x9, 0xB), (0xD, 0xB), (0xB, 0x9), (0x9, 0xD)]:
         for pattern in ("zero", "ones", "alternate", "random"):
             for steps in (32, 66):
                 ls, la, lp = saturated_inputs(rng, steps, pattern)
