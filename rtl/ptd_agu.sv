@@ -236,10 +236,16 @@ module ptd_agu
   logic                        fifo_wr_ptr;
   logic                        fifo_rd_ptr;
   logic       [           1:0] fifo_count;
+  logic                        fifo_empty;
+  logic                        fifo_push;
   logic                        fifo_pop;
 
+  // A new beat passes the empty FIFO in the cycle it leaves s1, which saves a
+  // cycle at the start of every half-iteration
   assign issue_last = issue_beat == act_win_pairs - 1'b1;
-  assign fifo_pop = addr.valid && addr.ready;
+  assign fifo_empty = fifo_count == '0;
+  assign fifo_pop = addr.valid && addr.ready && !fifo_empty;
+  assign fifo_push = s1_valid && !(addr.valid && addr.ready && fifo_empty);
   // The slot freed by a pop in this cycle counts, so the stream runs at one
   // beat per cycle with two entries
   assign issue = streaming && (int'(fifo_count) + int'(s1_valid) - int'(fifo_pop)) < FIFO_DEPTH;
@@ -306,14 +312,14 @@ module ptd_agu
       fifo_rd_ptr <= 1'b0;
       fifo_count  <= '0;
     end else begin
-      if (s1_valid) fifo_wr_ptr <= !fifo_wr_ptr;
+      if (fifo_push) fifo_wr_ptr <= !fifo_wr_ptr;
       if (fifo_pop) fifo_rd_ptr <= !fifo_rd_ptr;
-      fifo_count <= fifo_count + 2'(s1_valid) - 2'(fifo_pop);
+      fifo_count <= fifo_count + 2'(fifo_push) - 2'(fifo_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
+    if (fifo_push) begin
       fifo_addr[fifo_wr_ptr] <= s1_addr;
       fifo_last[fifo_wr_ptr] <= s1_last;
     end
@@ -321,10 +327,10 @@ module ptd_agu
 
   // Beats left over from an abandoned half-iteration are dropped at the
   // switch, so valid is forced low in that cycle
-  assign addr.valid           = fifo_count != '0 && !half.job_switch;
-  assign addr.addr            = fifo_addr[fifo_rd_ptr];
+  assign addr.valid           = (!fifo_empty || s1_valid) && !half.job_switch;
+  assign addr.addr            = fifo_empty ? s1_addr : fifo_addr[fifo_rd_ptr];
   assign addr.lane_en         = act_lane_en;
-  assign addr.last            = addr.valid && fifo_last[fifo_rd_ptr];
+  assign addr.last            = addr.valid && (fifo_empty ? s1_last : fifo_last[fifo_rd_ptr]);
   assign addr.geom_k          = shadow_k;
   assign addr.geom_table      = shadow_table;
   assign addr.geom_bank_start = prep_bank_start;

@@ -183,13 +183,20 @@ module ptd_perm_net
   logic        [FIFO_PTR_W-1:0] fifo_wr_ptr;
   logic        [FIFO_PTR_W-1:0] fifo_rd_ptr;
   logic        [  FIFO_PTR_W:0] fifo_count;
+  logic                         fifo_empty;
   logic                         fifo_push;
   logic                         fifo_pop;
+  logic                         bypass;
+
+  // A returning beat passes the empty FIFO in the cycle it arrives, which
+  // saves a cycle at the start of every half-iteration
+  assign fifo_empty = fifo_count == '0;
+  assign bypass     = fifo_empty && ret_done;
 
   // Room for the beat being issued and the one returning, ignoring pops
-  assign rd_space  = (int'(fifo_count) + int'(ret_done) + int'(cur_valid)) < FIFO_DEPTH;
-  assign fifo_push = ret_done;
-  assign fifo_pop  = ext_rd.valid && ext_rd.ready;
+  assign rd_space   = (int'(fifo_count) + int'(ret_done) + int'(cur_valid)) < FIFO_DEPTH;
+  assign fifo_push  = ret_done && !(bypass && ext_rd.ready);
+  assign fifo_pop   = !fifo_empty && ext_rd.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -210,11 +217,11 @@ module ptd_perm_net
     end
   end
 
-  assign ext_rd.valid = fifo_count != '0;
-  assign ext_rd.addr  = fifo_addr[fifo_rd_ptr];
+  assign ext_rd.valid = !fifo_empty || ret_done;
+  assign ext_rd.addr  = fifo_empty ? push_addr : fifo_addr[fifo_rd_ptr];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_rd_entry
-    assign ext_rd.entry[lane] = fifo_entry[fifo_rd_ptr][lane];
+    assign ext_rd.entry[lane] = fifo_empty ? push_entry[lane] : fifo_entry[fifo_rd_ptr][lane];
   end
 
   // ===========================================================================
@@ -268,10 +275,13 @@ module ptd_perm_net
       .blocked(next_blocked)
   );
 
+  // idle leaves out the soft-output merge stage, which lands in the next
+  // cycle. The next half-iteration writes the other set, and the output stage
+  // starts its read of a finished job later than that.
   assign wr_grant     = wcur_pending & ~wr_blocked;
   assign ext_wr.ready = !wr_stuck;
   assign wr_accept    = ext_wr.ready && (ext_wr.valid != '0);
-  assign ext_wr.idle  = (wcur_pending == '0) && !banks.wr_busy;
+  assign ext_wr.idle  = wcur_pending == '0;
   assign next_pending = ext_wr.ready ? ext_wr.valid : wcur_pending & wr_blocked;
   assign next_subbank = ext_wr.ready ? wr_map_subbank : wcur_subbank;
 

@@ -226,7 +226,7 @@ bind ptd_agu ptd_agu_chk u_chk (
     .addr_lane_en  (addr.lane_en),
     .addr_addr     (addr.addr),
     .addr_last     (addr.last),
-    .fifo_push     (s1_valid),
+    .fifo_push     (fifo_push),
     .fifo_pop      (fifo_pop),
     .fifo_count    (fifo_count)
 );

@@ -152,8 +152,14 @@ module ptd_perm_net_chk
   else $error("FAIL: granted writes do not match sub-bank writes");
 
   a_idle :
-  assert property (wr_idle |-> wcur_pending == '0 && !wr_busy)
+  assert property (wr_idle |-> wcur_pending == '0)
   else $error("FAIL: idle with writes still queued");
+
+  // The soft-output merge stage is left out of idle, so it must drain within
+  // the cycle after
+  a_idle_merge :
+  assert property (wr_idle |=> !wr_busy)
+  else $error("FAIL: soft-output merge still busy a cycle after idle");
 
   // ===========================================================================
   // Beat FIFO
