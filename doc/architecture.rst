@@ -182,6 +182,38 @@ decisions at 64 bits per cycle while the next half-iteration runs. A
 hard-decision set handed to the output stage stays reserved until the output
 stage has read it.
 
+6.5 Half-iteration timing
+-------------------------
+
+A half-iteration of K/(2M) step pairs takes K/(2M) + 32 cycles when no
+sub-bank conflict or write back-pressure stalls it (``make test-array``). The
+intervals are listed below for a last sub-window of 16 pairs, which is the
+longest case. The AGU and the network bypass their output FIFOs when these are
+empty, so the first read beat reaches the array four cycles after
+``half_start``. The next half-iteration starts three cycles after the last
+write, once that write has landed in its sub-bank, so no read of the next
+half-iteration sees an old entry.
+
+=======================================================  ===========
+Interval                                                 Cycles
+=======================================================  ===========
+``half_start`` to first read beat                        4
+First read beat to first pair taken (registered enable)  1
+First to last pair taken                                 K/(2M) - 1
+Last pair taken to last write                            25
+Last write to next ``half_start``                        3
+Total                                                    K/(2M) + 32
+=======================================================  ===========
+
+The 25 cycles after the last pair are the input register and the forward
+branch metrics (2), the backward sweep of the last sub-window (16, the first
+read one cycle after the forward unit has stored the last pair), and the
+backward branch metrics, the LLR unit and the scaling (7). The step data of
+the sub-window buffer is read without a register into the backward
+branch-metric stage, and the LLR unit takes the metrics relative to state 0
+and sums the path metrics in one stage. Neither merge touches the radix-4
+loop, which stays one add, one compare and one select.
+
 7. Memories
 ===========
 

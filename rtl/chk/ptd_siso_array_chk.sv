@@ -179,6 +179,63 @@ module ptd_siso_array_chk
   end
 
   // ===========================================================================
+  // Half-iteration timing
+  // ===========================================================================
+  // A half-iteration that starts in the cycle after the previous done of the
+  // same job is timed from start to start. The worst figures are printed at
+  // the end of the run.
+  int   timing_cycle;
+  int   timing_started;
+  int   timing_done;
+  int   timing_pairs;
+  int   timing_period;
+  int   timing_first;
+  int   timing_halves;
+  logic timing_beat;
+  logic timing_switch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timing_cycle  <= 0;
+      timing_done   <= -1;
+      timing_period <= 0;
+      timing_first  <= 0;
+      timing_halves <= 0;
+      timing_beat   <= 1'b1;
+      timing_switch <= 1'b1;
+    end else begin
+      timing_cycle <= timing_cycle + 1;
+      if (job_switch) timing_switch <= 1'b1;
+      if (done) timing_done <= timing_cycle;
+      if (half_start) begin
+        if (!timing_switch && (timing_done == timing_cycle - 1)) begin
+          timing_halves <= timing_halves + 1;
+          if (timing_cycle - timing_started - timing_pairs > timing_period) begin
+            timing_period <= timing_cycle - timing_started - timing_pairs;
+          end
+        end
+        timing_started <= timing_cycle;
+        timing_pairs   <= int'(pairs);
+        timing_beat    <= 1'b0;
+        timing_switch  <= 1'b0;
+      end else if (ext_rd_valid && ext_rd_ready && !timing_beat) begin
+        timing_beat <= 1'b1;
+        if (timing_cycle - timing_started > timing_first) begin
+          timing_first <= timing_cycle - timing_started;
+        end
+      end
+    end
+  end
+
+  final
+    $display(
+        "ptd_siso_array_chk: %m half-iteration at most S/2 + %0d over %0d, first beat after %0d",
+        timing_period,
+        timing_halves,
+        timing_first
+    );
+
+  // ===========================================================================
   // Handshakes
   // ===========================================================================
   a_rd_hold :

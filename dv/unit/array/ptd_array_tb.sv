@@ -9,9 +9,10 @@ module ptd_array_tb;
 
   // Cycles from the last write to the next half_start: two for the write to
   // land and one for the registered start. A job change may add 16 to the one
-  // cycle from done to the next start.
+  // cycle from done to the next start. A half-iteration may take K/(2M) + 32.
   localparam int TAIL_BUDGET = 3;
   localparam int CHANGE_BUDGET = 16;
+  localparam int HALF_BUDGET = 32;
 
   // ===========================================================================
   // Clock, reset and run options
@@ -521,6 +522,7 @@ module ptd_array_tb;
   int   worst_tail;
   int   worst_period;
   int   worst_change;
+  int   halves_timed;
   logic beat_seen;
   logic after_done;
   logic job_change;
@@ -535,6 +537,7 @@ module ptd_array_tb;
       worst_tail   <= 0;
       worst_period <= 0;
       worst_change <= 0;
+      halves_timed <= 0;
       beat_seen    <= 1'b0;
       after_done   <= 1'b0;
       job_change   <= 1'b0;
@@ -549,6 +552,7 @@ module ptd_array_tb;
       if (u_iter_ctrl.state == u_iter_ctrl.CTRL_CHECK) set_wait <= 1'b1;
       if (half.half_start) begin
         if (after_done && !job_change && !set_wait) begin
+          halves_timed <= halves_timed + 1;
           if (cycle - last_write > worst_tail) worst_tail <= cycle - last_write;
           if (cycle - half_started - half_pairs > worst_period) begin
             worst_period <= cycle - half_started - half_pairs;
@@ -717,9 +721,18 @@ module ptd_array_tb;
       errors++;
     end
     $display(
-        "budget: half-iteration S/2 + %0d (first beat %0d, engine S/2 + %0d, tail %0d), job change %0d",
-        worst_period, worst_wait, worst_engine, worst_tail, worst_change);
+        "budget: half-iteration S/2 + %0d (first beat %0d, engine S/2 + %0d, tail %0d, %0d timed), job change %0d",
+        worst_period, worst_wait, worst_engine, worst_tail, halves_timed, worst_change);
     if (budget_check != 0) begin
+      if (halves_timed == 0) begin
+        $display("FAIL: no half-iteration followed another one, nothing was timed");
+        errors++;
+      end
+      if (worst_period > HALF_BUDGET) begin
+        $display("FAIL: half-iteration took S/2 + %0d cycles, above S/2 + %0d", worst_period,
+                 HALF_BUDGET);
+        errors++;
+      end
       if (worst_wait > rd_latency) begin
         $display(
             "FAIL: first beat taken %0d cycles after the start, the source offered it after %0d",
