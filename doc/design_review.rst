@@ -172,3 +172,104 @@ The cases of the second reading are listed below.
        zero input LLRs.
      - Top-level runs ``dma_err_input`` and ``dma_err_harq_wb`` check the
        field.
+
+4. Review of the pipelined fetch, DMA and encode paths
+======================================================
+
+The redesign of descriptor prefetch, pipelined completion records, DMA clients
+with several transfers in flight and overlapped encode jobs was reviewed in
+the same way before it was built. The faults found are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 26 32
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R11
+     - Encode stream at K = 504 in QPP mode with three encode-ring checkers
+       in rotation. At the architecture's 150-cycle QPP test the checkers pass
+       one job per 50 cycles, which gives 10.6 bits per cycle against 16.
+     - High
+     - The check latency at K = 504 is measured and the checker count is sized
+       from it, so that checkers times 33.2 cycles exceed the latency.
+     - ``make test-jq`` measures the check latency; top-level run
+       ``enc_stream_k504``.
+   * - R12
+     - Bursts split at every 1 KiB boundary. With an encode ring at BASE =
+       0x1_0080 and packed input and output buffers, every 8-descriptor read
+       becomes two bursts and reads need 1.31 bursts per job against 1.28
+       available, which gives 15.7 bits per cycle.
+     - Medium
+     - A burst is split only where the 4 KiB rule or the 32-beat limit
+       requires it. The stream runs state their buffer layout, and one run
+       uses a packed layout.
+     - ``make test-dma`` (burst boundaries); top-level encode stream runs.
+   * - R13
+     - HARQ combine throughput counted from the first doorbell. The first
+       job's 577 extra read beats alone give 22,490 cycles for four jobs (1.093
+       bits per cycle) against the 22,140 that 1.11 allows, even with the
+       write-back hidden behind the decode.
+     - High
+     - None in the DMA, which keeps the R channel full during a combine load.
+       The run keeps its floor of 1.11 and stays in the known issues while it
+       misses. A steady-state figure is reported beside it, never instead.
+     - Top-level run ``throughput_harq``.
+   * - R14
+     - A completion transfer of eight records split at a memory boundary
+       fails in its second burst after records 0 to 3 have landed with the
+       current phase. Software scanning by phase advances CPL_CONS past
+       CPL_PROD.
+     - Medium
+     - While CPL_ERR.VALID is set, records from CPL_ERR_INDEX on can show the
+       current phase, so software bounds its scan by CPL_PROD. A CPL_CONS
+       write beyond CPL_PROD is specified.
+     - ``make test-jq`` runs a failing split record transfer.
+   * - R15
+     - Two record transfers in flight both fail, and software clears
+       CPL_ERR.VALID between the two responses. One rule of the plan sets
+       CPL_ERR again, another ignores the response.
+     - Low
+     - Responses to writes issued before the retry never change CPL_ERR. The
+       retry starts when VALID is clear and the last such response has
+       returned.
+     - ``make test-jq`` (error on the first of three record writes in flight).
+   * - R16
+     - An encoder input-read error frees the job's input rows at once. At K =
+       6,144 the rows are then handed to a later job and overwrite the input
+       of an earlier job still waiting to be encoded.
+     - Medium
+     - The rows of a failed job are returned in job order, when the job
+       passes the encode stage.
+     - ``make test-enc`` (input-read error with jobs queued on both sides).
+   * - R17
+     - An encoder table-read error was not specified. The lanes wait for table
+       entries that never come and the encode ring hangs.
+     - Medium
+     - The job skips its remaining groups, frees its resources in order and
+       completes with DMA_ERR and the table-load transfer code.
+     - ``make test-enc`` (table-read error with a QPP job queued behind).
+   * - R18
+     - The encoder part allowed 16 output writes in flight against the DMA
+       encoder-output client's 8 transfer slots.
+     - Low
+     - One figure, 8, in the specification and in the budget.
+     - ``make test-enc``; top-level encode stream runs.
+   * - R19
+     - The ordering table still used CPL_CONS at the time of the record write,
+       while the pipelined completion checks it when the record is taken.
+     - Low
+     - The ordering row follows the taking-time rule.
+     - ``make test-jq`` (full completion ring with records in flight).
+   * - R20
+     - After an accepted BASE write with fetch index 5, software writes PROD =
+       3 and the fetch reads eight unwritten slots from index 5 of the moved
+       ring. A decided transfer waiting in the request register was not
+       counted for drop marking or CTRL.ACTIVE.
+     - Low
+     - The fetch index is set with CONS on every BASE or SIZE write and on a
+       rewind. A transfer is in flight from the cycle it is decided.
+     - ``make test-jq`` (ring disable and resize with descriptors prefetched).
