@@ -24,9 +24,17 @@ COV_VERILATOR := $(VERILATOR) --coverage-line --coverage-user -Wno-UNOPTFLAT $(C
 
 .PHONY: coverage coverage-runs coverage-report
 
+# The unit builds do not see a change of the cover modules, so such a change
+# starts the coverage builds afresh
+$(COV_BUILD)/sources.stamp: $(filter-out $(CURDIR)/%,$(COV_SOURCES)) $(COV_DIR)/ptd_cov_file.cpp \
+                            $(COV_DIR)/cov.mk
+	rm -rf $(COV_BUILD)
+	mkdir -p $(COV_BUILD)
+	touch $@
+
 # Every test target must pass (or fail as listed in known_fail.txt), then the
 # report checks the data and the figures
-coverage:
+coverage: $(COV_BUILD)/sources.stamp
 	rm -rf $(COV_DATA) $(COV_BUILD)/report.txt
 	mkdir -p $(COV_DATA)
 	@start=$$(date +%s); \
