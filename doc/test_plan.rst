@@ -169,8 +169,8 @@ Cover point                                Condition                            
 ``ptd_cov_top.c_windows_2``                Decode job with M = 2                                           top backtoback
 ``ptd_cov_top.c_windows_4``                Decode job with M = 4                                           top backtoback
 ``ptd_cov_top.c_windows_8``                Decode job with M = 8                                           top backtoback
-``ptd_cov_check.c_auto_windows_8``         WINDOWS 0 chosen as 8 (16 divides K)                            test-jq
-``ptd_cov_check.c_auto_windows_4``         WINDOWS 0 chosen as 4                                           test-jq
+``ptd_cov_check.c_auto_windows_8``         WINDOWS 0 chosen as 8 (16 divides K)                            jq
+``ptd_cov_check.c_auto_windows_4``         WINDOWS 0 chosen as 4                                           jq
 ``ptd_cov_top.c_memory_2``                 Decode job with memory 2                                        top backtoback
 ``ptd_cov_top.c_memory_3``                 Decode job with memory 3                                        top backtoback
 ``ptd_cov_top.c_k_40``                     Decode job with K = 40                                          top backtoback
