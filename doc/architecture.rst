@@ -48,7 +48,7 @@ The stages and the resources each one holds are listed below.
 ==========  =====================  =============================================
 Stage       Units                  Resources
 ==========  =====================  =============================================
-Fetch       ptd_job_queue          Descriptor buffer of the ring
+Fetch       ptd_job_queue          Prefetch queue and checkers of the ring
 Set-up      ptd_agu                Shadow QPP start values, table RAM
 Load        ptd_derm               One channel-store half
 Decode      ptd_iter_ctrl,         Channel-store half, extrinsic store,
@@ -75,14 +75,116 @@ return.
 3. Register file and job queue
 ==============================
 
+3.1 Descriptor fetch
+--------------------
+
 ``ptd_csr`` decodes AXI4-Lite accesses and holds the configuration registers.
-``ptd_job_queue`` keeps the ring indexes, fetches one 128-byte descriptor per
-job through its DMA client, and checks every field in ``ptd_jq_check``. The
-QPP test runs on a serial modular multiplier and a binary GCD unit
-(``ptd_jq_qpp``) and takes under 150 cycles. The completion writer builds the
-32-byte record from the returned token, waits for its write response, and
-holds on a full ring or on a failed record write. Interrupt causes are
-computed as levels from the completion ring indexes (``ptd_jq_irq``).
+``ptd_job_queue`` reads descriptors ahead of the jobs in flight, checks them
+and writes the completion records. Each ring has a fetch index F beside its
+CONS. ``ptd_jq_fetch`` decides a read of ring r when ENABLE is set, F differs
+from PROD and the ring's prefetch queue has room for the whole read. The read
+covers n = min(8, (PROD - F) mod size, size - F) descriptors at BASE + 128 F,
+so it never passes PROD or the ring end, and F advances by n at the decision.
+Decisions alternate between the rings when both can be read, and one is made
+in every cycle in which the request register is free or is being accepted.
+
+A read belongs to the transfer FIFO from the cycle it is decided. The FIFO
+keeps the ring, first index, count and a drop flag of every read in flight,
+and CTRL.ACTIVE of a ring is set while the FIFO holds one of its reads.
+Room is counted per ring as queued descriptors plus descriptors requested and
+not yet returned, so the queue never refuses a beat and ``data_ready`` stays
+high. An accepted BASE or SIZE write sets F with CONS to zero. Such a write is
+ignored while ACTIVE is set, so no read returns into a moved ring.
+
+Beats return in request order, so the head of the FIFO names the ring of each
+beat. The fourth beat of a descriptor pushes a queue entry and advances CONS.
+A failing beat ends its read (the DMA delivers every beat before it and then
+one error beat). The descriptor that holds it is pushed as a FETCH_ERR entry
+and CONS moves past it. F is set back to the descriptor after it, the younger
+reads of the ring are marked drop (their beats are discarded and their room
+comes back with their last beat), and the rest is read again.
+
+The parameters of the job queue are listed below. The ring size itself is the
+SIZE register, so a proof can work with rings of two or four entries.
+
+=================  =======  ================================================
+Parameter          Default  Meaning
+=================  =======  ================================================
+``QUEUE_DEPTH``    16       Descriptors in the prefetch queue of each ring
+``BURST_DESCS``    8        Descriptors per read at most
+``TRANSFERS``      4        Descriptor reads in flight, both rings
+``DEC_CHECKERS``   2        Checkers of the decode ring
+``ENC_CHECKERS``   3        Checkers of the encode ring
+``CPL_SLOTS``      16       Records taken and not yet acknowledged
+``CPL_BURST``      8        Records per write at most
+``CPL_TRANSFERS``  4        Record writes in flight
+=================  =======  ================================================
+
+3.2 Ring queues and checks
+--------------------------
+
+``ptd_jq_ring`` holds one ring's prefetch queue, a ``ptd_ram_1r1w`` of 64 rows
+of 256 bits (four rows per descriptor) with the index, error flag and
+response of each entry in flops. Its reader moves the head entry into a
+1,024-bit assembly register in five cycles and hands it to the next checker
+in rotation. The checkers are ``ptd_jq_check`` instances. Each one checks
+every field and runs the QPP test on ``ptd_jq_qpp``, a serial modular
+multiplier and a binary GCD unit, in at most 59 cycles from capture to
+result (``make test-jq`` measures the figure over the legal K). Results are
+taken in the same rotation, so jobs of one ring stay in descriptor order, and
+the checker holding the oldest job drives the ring's job port directly.
+Because each ring has its own queue, room and checkers, a job waiting for the
+decoder never holds back an encode job, and the reverse.
+
+3.3 Completion records
+----------------------
+
+``ptd_jq_complete`` takes finished tokens round robin from the decode path,
+the encode path and, without the encoder, the encode ring's local
+completions. A token is taken when the record buffer has a free entry and the
+ring is not full, that is (T + 1) mod size differs from CPL_CONS for the slot
+T of the next record. Taking assigns the slot and the phase, and the record is
+stored in a 16-entry ``ptd_ram_1r1w``.
+
+A write covers the waiting records from the issue pointer, at most eight and
+never past the ring end. It starts at once when no record write is in flight,
+and otherwise when eight records wait or they reach the ring end, so records
+share bursts when they arrive faster than one write round trip. Responses
+return in request order. An OKAY response retires the write's records one per
+cycle, advancing CPL_PROD and strobing ``ptd_jq_irq``, so interrupts count
+only records whose write has been acknowledged.
+
+A failed response sets CPL_ERR with the first record of that write and stops
+new writes. Responses of writes issued before the retry are collected and
+never change CPL_ERR or CPL_PROD. When CPL_ERR.VALID has been cleared and the
+last of them has returned, the issue pointer goes back to CPL_PROD and every
+record from there is written again unchanged.
+
+3.4 Budget
+----------
+
+The supply rates of the job queue behind a 200-cycle memory are listed below
+against the encode stream at K = 504 and E = 531, which needs one job every
+33.2 cycles.
+
+==========================  ==========================================  ======
+Step                        Rate                                        Cycles
+                                                                        per job
+==========================  ==========================================  ======
+Descriptor reads            16 descriptors per round trip of about       15
+                            245 cycles
+Reader                      four row reads and one hand-over             5
+Checks                      3 checkers, at most 59 cycles each           20
+Hand-over and record take   one per cycle                                1
+Record writes               one write per round trip in steady state     35
+                            (about six records)
+==========================  ==========================================  ======
+
+With at most 8 write bursts outstanding and about 211 cycles per write, the
+block can start a write burst every 26 cycles. The encoder output needs one
+burst per job, and one record burst per job would add a second and cap the
+stream near 10 bits per cycle. Shared record bursts need about one burst per
+round trip, which leaves the total at one burst every 28.5 cycles.
 
 4. DMA
 ======

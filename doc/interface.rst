@@ -169,6 +169,8 @@ x_SIZE          3:0     log2 of the number of entries, 1 to 15. A write of
 DEC/ENC_CTRL    0       ENABLE: fetch descriptors from this ring
 DEC/ENC_CTRL    8       BAD_DB (W1C): a producer index of the ring size or
                         more was written
+DEC/ENC_CTRL    16      ACTIVE (RO): a descriptor read of this ring is in
+                        flight
 x_PROD, x_CONS  15:0    Ring index, 0 to size - 1
 IRQ_STATUS      0       COUNT (W1C)
 IRQ_STATUS      1       TIMER (W1C)
@@ -179,25 +181,36 @@ COAL_COUNT      15:0    Count threshold, 0 disables the count cause
 COAL_TIMEOUT    23:0    Age threshold in cycles, 0 disables the timer cause
 CPL_ERR         0       VALID (W1C): a completion-record write failed
 CPL_ERR         5:4     RESP: AXI response of the failed write
-CPL_ERR_INDEX   15:0    Completion ring index of the failed record. RESP
-                        and INDEX keep their values after VALID is cleared.
+CPL_ERR_INDEX   15:0    Completion ring index of the first record of the
+                        failed write. RESP and INDEX keep their values after
+                        VALID is cleared.
 ==============  ======  =========================================================
 
 3.3 Configuration writes
 ------------------------
 
 A write to the BASE or SIZE registers of a descriptor ring is ignored while
-that ring's ENABLE is set. A write to CPL_BASE or CPL_SIZE is ignored while
-either ENABLE is set or STATUS.BUSY is set. An accepted BASE or SIZE write
-sets the ring's producer and consumer indexes to zero. For the completion ring
-it also restarts the phase at 1.
+that ring's ENABLE or ACTIVE is set. A write to CPL_BASE or CPL_SIZE is
+ignored while either ENABLE is set or STATUS.BUSY is set. An accepted BASE or
+SIZE write sets the ring's producer and consumer indexes, and the point from
+which it reads next, to zero. For the completion ring it also restarts the
+phase at 1.
 
 A write of a producer index equal to or above the ring size is ignored and
 sets BAD_DB. A producer index can be written while the ring is disabled, and
-fetching starts when ENABLE is set. Clearing ENABLE stops new fetches. Jobs
-already fetched complete normally. A CPL_CONS write of a value equal to or
-above the completion ring size is ignored and does not restart the age
-counter of section 6.
+fetching starts when ENABLE is set. Software moves PROD only forward.
+
+Clearing ENABLE stops new descriptor reads. Reads in flight complete, and
+every descriptor received before or after the write completes normally.
+Descriptors received before an accepted BASE or SIZE write complete with
+their old ring index. To move or resize a ring, software clears ENABLE, waits
+until ACTIVE is clear and then reads CONS. The descriptors below CONS will
+complete, and none at or above it has been consumed.
+
+CPL_CONS moves only forward, up to CPL_PROD. A write of a value at or above
+the completion ring size, or of a value that lies more slots ahead of
+CPL_CONS than CPL_PROD does, is ignored and does not restart the age counter
+of section 6.
 
 4. Rings
 ========
@@ -207,31 +220,51 @@ counter of section 6.
 
 Entry i of a descriptor ring is the 128 bytes at BASE + 128 i. The ring holds
 the descriptors from the consumer index up to, but not including, the
-producer index, modulo the size. The block fetches the descriptor at CONS
-whenever PROD differs from CONS, ENABLE is set and its fetch stage can take a
-job. CONS advances by one once the descriptor has been read, whether the read
-succeeded or not, and the slot can then be reused by software. Software keeps
-at most size - 1 descriptors in a ring, so the ring is empty when PROD equals
-CONS. Each ring stages at most one fetched job that has not yet entered its
-pipeline, and the ring is not fetched again until that job has moved on.
-When both rings have descriptors waiting and room to stage them, fetches
-alternate between them, so a busy encoder never stalls decoding.
+producer index, modulo the size. Software keeps at most size - 1 descriptors
+in a ring, so the ring is empty when PROD equals CONS.
 
-4.2 Completion ring
+The block reads descriptors ahead of the jobs in flight. Each read covers up
+to eight consecutive descriptors, starting at the first descriptor not yet
+requested, and never passes PROD or the last entry of the ring. Up to four
+reads are in flight, and each ring holds up to 16 received descriptors that
+have not entered checking. When both rings can be read, reads alternate
+between them, so a busy encoder never stalls decoding.
+
+CONS advances by one when all 128 bytes of a descriptor have been received,
+in ring order. A slot below CONS may be reused by software. A slot from CONS
+to PROD - 1 must not be changed, because the block can read it again
+(section 4.2).
+
+4.2 Failed descriptor reads
+---------------------------
+
+When a beat of a descriptor read returns SLVERR or DECERR, the descriptor
+holding the first failing beat completes with FETCH_ERR, and CONS advances
+past it. The descriptors before it in the same read run normally. The
+descriptors after it, and those of any later read of the same ring already
+requested, are discarded and read again. The outcome of each descriptor
+therefore depends only on the responses to its own beats, never on how
+descriptors were grouped into reads.
+
+4.3 Completion ring
 -------------------
 
-Record i of the completion ring is the 32 bytes at CPL_BASE + 32 i. The block
-writes a record only while (CPL_PROD + 1) mod size differs from CPL_CONS, so
-one entry always stays empty. CPL_PROD advances by one when the write response
-of the record returns OKAY. Every record carries a phase bit. Records of the
-first pass through the ring have phase 1, and the phase toggles each time
-CPL_PROD wraps to zero, so software can find new records by polling memory.
+Record i of the completion ring is the 32 bytes at CPL_BASE + 32 i. A record
+is given its slot when the block takes the finished job, and only while
+(slot + 1) mod size differs from CPL_CONS at that time, so one entry always
+stays empty. Records are written in slot order. Several record writes can be
+in flight, and consecutive records can share one write, never past the ring
+end. CPL_PROD advances past a record when the write responses of it and of
+every earlier record have returned OKAY. Every record carries a phase bit.
+Records of the first pass through the ring have phase 1, and the phase
+toggles each time the slot index wraps to zero, so software can find new
+records by polling memory up to CPL_PROD.
 
 A full completion ring stalls completion. Jobs back up behind it and fetching
-stops when the pipeline is full. Nothing is dropped, and the block resumes
+stops when the queues are full. Nothing is dropped, and the block resumes
 when software advances CPL_CONS.
 
-4.3 Ordering
+4.4 Ordering
 ------------
 
 Jobs of one ring complete in descriptor order. Records of the two rings
@@ -243,14 +276,17 @@ given in the table below.
 ===============================================  ==========================================
 Case                                             Outcome
 ===============================================  ==========================================
-Producer index written while a fetch is in       The new value is used for the next fetch
-progress                                         decision. No descriptor is skipped or
-                                                 fetched twice.
+Producer index written while a descriptor        The new value bounds the next read. No
+read is in flight                                descriptor is skipped, and none is read
+                                                 twice except after a failed beat
+                                                 (section 4.2).
+BASE or SIZE written while a read of the ring    The write is ignored.
+is in flight
 Producer index rewritten with its current value  No effect
-CPL_CONS written while a record is written       The full check of a record uses CPL_CONS
-                                                 as it was when that record's write was
-                                                 started. The new value applies to the
-                                                 next record.
+CPL_CONS written while records are taken or      The full check of a record uses CPL_CONS
+written                                          as it was when the record was taken. The
+                                                 new value applies to records taken
+                                                 later.
 IRQ_STATUS bit cleared while its condition       The bit stays set (section 6)
 holds
 Register read in the cycle a write takes         Either the old or the new value is
@@ -410,9 +446,14 @@ the status bits it has handled. An error completion sets ERROR in the cycle
 after its record is written, so it interrupts at once.
 
 A completion-record write that returns SLVERR or DECERR sets CPL_ERR.VALID,
-CPL_ERR.RESP and CPL_ERR_INDEX and interrupts at once. Completion then holds
-without advancing CPL_PROD. When software writes 1 to CPL_ERR.VALID, the same
-record is written again.
+CPL_ERR.RESP and CPL_ERR_INDEX to the first record of that write and
+interrupts at once. CPL_PROD stays at that record and no further record write
+starts. Responses to writes issued before the retry never change CPL_ERR or
+CPL_PROD. Records from CPL_ERR_INDEX on can reach memory with the current
+phase while CPL_ERR.VALID is set, so software scans no further than CPL_PROD.
+When software has written 1 to CPL_ERR.VALID and the last of those responses
+has returned, the block writes the failed record and every later record
+again, in order and unchanged.
 
 7. Parameter checks
 ===================
