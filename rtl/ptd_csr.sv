@@ -135,6 +135,7 @@ module ptd_csr
             if (lookup_offset[port] == OFS_CTRL[ring]) begin
               read_value[port][RING_CTRL_ENABLE] = ring_enable[ring];
               read_value[port][RING_CTRL_BAD_DB] = ring_bad_db[ring];
+              read_value[port][RING_CTRL_ACTIVE] = regs.ring_active[ring];
               read_hit[port]                     = 1'b1;
             end
             if (lookup_offset[port] == OFS_PROD[ring]) begin
@@ -206,6 +207,14 @@ module ptd_csr
   logic [      RINGS-1:0] ring_config_write;
   logic                   cpl_config_write;
   logic                   cpl_cons_write;
+  ring_idx_t              cpl_mask;
+  logic                   cons_within;
+
+  // CPL_CONS never moves past CPL_PROD, because records beyond it can still
+  // be rewritten after a failed record write
+  assign cpl_mask    = ~(RING_IDX_W'('1) << cpl_size);
+  assign cons_within = ((write_value[RING_IDX_W-1:0] - cpl_cons) & cpl_mask) <=
+      ((regs.cpl_prod - cpl_cons) & cpl_mask);
 
   assign lookup_offset[1] = write_offset;
   assign write_value      = merge(read_value[1], write_data, write_strb);
@@ -213,7 +222,7 @@ module ptd_csr
 
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
-      ring_config_write[ring] = write_commit && !ring_enable[ring] &&
+      ring_config_write[ring] = write_commit && !ring_enable[ring] && !regs.ring_active[ring] &&
           (write_offset == OFS_BASE_LO[ring] || write_offset == OFS_BASE_HI[ring] ||
            (write_offset == OFS_SIZE[ring] && write_value[RING_LOG2_W-1:0] != '0));
     end
@@ -221,7 +230,7 @@ module ptd_csr
         (write_offset == REG_CPL_BASE_LO || write_offset == REG_CPL_BASE_HI ||
          (write_offset == REG_CPL_SIZE && write_value[RING_LOG2_W-1:0] != '0));
     cpl_cons_write = write_commit && write_offset == REG_CPL_CONS &&
-        index_fits(write_value[RING_IDX_W-1:0], cpl_size);
+        index_fits(write_value[RING_IDX_W-1:0], cpl_size) && cons_within;
   end
 
   always_ff @(posedge clk) begin

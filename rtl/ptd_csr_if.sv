@@ -18,6 +18,7 @@ interface ptd_csr_if;
   ring_idx_t [         RINGS-1:0]                  ring_prod;
   ring_idx_t [         RINGS-1:0]                  ring_cons;
   logic      [         RINGS-1:0]                  ring_reset;
+  logic      [         RINGS-1:0]                  ring_active;
 
   // completion ring
   addr_t                                           cpl_base;
@@ -59,6 +60,7 @@ interface ptd_csr_if;
       output coal_timeout,
       output cpl_err_clear,
       input ring_cons,
+      input ring_active,
       input cpl_prod,
       input irq_status,
       input cpl_err_valid,
@@ -84,6 +86,7 @@ interface ptd_csr_if;
       input coal_timeout,
       input cpl_err_clear,
       output ring_cons,
+      output ring_active,
       output cpl_prod,
       output irq_status,
       output cpl_err_valid,

@@ -5,10 +5,18 @@
 module ptd_job_queue
   import ptd_pkg::*;
 #(
-    parameter bit ENCODER_EN  = 1'b1,
-    parameter bit HARQ_EN     = 1'b1,
-    parameter bit TABLE_EN    = 1'b1,
-    parameter bit SOFT_OUT_EN = 1'b1
+    parameter bit          ENCODER_EN    = 1'b1,
+    parameter bit          HARQ_EN       = 1'b1,
+    parameter bit          TABLE_EN      = 1'b1,
+    parameter bit          SOFT_OUT_EN   = 1'b1,
+    parameter int unsigned QUEUE_DEPTH   = 16,
+    parameter int unsigned BURST_DESCS   = 8,
+    parameter int unsigned TRANSFERS     = 4,
+    parameter int unsigned DEC_CHECKERS  = 2,
+    parameter int unsigned ENC_CHECKERS  = 3,
+    parameter int unsigned CPL_SLOTS     = 16,
+    parameter int unsigned CPL_BURST     = 8,
+    parameter int unsigned CPL_TRANSFERS = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +37,8 @@ module ptd_job_queue
   localparam int unsigned RINGS = 2;
   localparam int unsigned SOURCES = 3;
   localparam int unsigned INFLIGHT_W = 8;
+  localparam int unsigned COUNT_W = $clog2(BURST_DESCS + 1);
+  localparam int unsigned HELD_W = $clog2(QUEUE_DEPTH + DEC_CHECKERS + ENC_CHECKERS + 2);
 
   // Completion sources
   localparam int unsigned SRC_DEC = 0;
@@ -38,110 +48,124 @@ module ptd_job_queue
   // ===========================================================================
   // Fetch
   // ===========================================================================
-  logic                         fetch_start;
-  ring_e                        fetch_ring;
-  logic      [       RINGS-1:0] staged;
-  logic                         desc_valid;
-  logic                         desc_ready;
-  logic      [DESC_BYTES*8-1:0] desc;
-  ring_e                        desc_ring;
-  ring_idx_t                    desc_index;
-  logic                         desc_err;
-  logic      [             1:0] desc_resp;
+  logic      [  RINGS-1:0] beat_valid;
+  logic      [        1:0] beat_number;
+  beat_t                   beat_data;
+  logic      [  RINGS-1:0] push_valid;
+  ring_idx_t               push_index;
+  logic                    push_err;
+  logic      [        1:0] push_resp;
+  logic      [  RINGS-1:0] queue_pop;
+  logic                    issue;
+  ring_e                   issue_ring;
+  ring_idx_t               issue_first;
+  logic      [COUNT_W-1:0] issue_count;
+  logic                    release_valid;
+  logic      [COUNT_W-1:0] release_count;
 
   ptd_jq_fetch #(
-      .RINGS(RINGS)
+      .RINGS      (RINGS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .BURST_DESCS(BURST_DESCS),
+      .TRANSFERS  (TRANSFERS)
   ) u_fetch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ring_base  (regs.ring_base),
-      .ring_size  (regs.ring_size),
-      .ring_enable(regs.ring_enable),
-      .ring_prod  (regs.ring_prod),
-      .ring_reset (regs.ring_reset),
-      .ring_cons  (regs.ring_cons),
-      .ring_open  (~staged),
-      .desc_rd    (desc_rd),
-      .fetch_start(fetch_start),
-      .fetch_ring (fetch_ring),
-      .desc_valid (desc_valid),
-      .desc_ready (desc_ready),
-      .desc       (desc),
-      .desc_ring  (desc_ring),
-      .desc_index (desc_index),
-      .desc_err   (desc_err),
-      .desc_resp  (desc_resp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ring_base    (regs.ring_base),
+      .ring_size    (regs.ring_size),
+      .ring_enable  (regs.ring_enable),
+      .ring_prod    (regs.ring_prod),
+      .ring_reset   (regs.ring_reset),
+      .ring_cons    (regs.ring_cons),
+      .ring_active  (regs.ring_active),
+      .desc_rd      (desc_rd),
+      .beat_valid   (beat_valid),
+      .beat_number  (beat_number),
+      .beat_data    (beat_data),
+      .push_valid   (push_valid),
+      .push_index   (push_index),
+      .push_err     (push_err),
+      .push_resp    (push_resp),
+      .queue_pop    (queue_pop),
+      .issue        (issue),
+      .issue_ring   (issue_ring),
+      .issue_first  (issue_first),
+      .issue_count  (issue_count),
+      .release_valid(release_valid),
+      .release_count(release_count)
   );
 
   // ===========================================================================
-  // Checks
+  // Ring queues and checks
   // ===========================================================================
-  logic checked_valid;
-  logic checked_ready;
-  job_t checked_job;
+  // Each ring has its own queue and checkers, so a job stuck behind a busy
+  // decoder or encoder never holds up the other ring.
+  logic [RINGS-1:0]             ring_valid;
+  logic [RINGS-1:0]             ring_ready;
+  job_t [RINGS-1:0]             ring_job;
+  logic [RINGS-1:0][HELD_W-1:0] ring_held;
+  logic                         local_ready;
 
-  ptd_jq_check #(
+  ptd_jq_ring #(
+      .RING       (RING_DEC),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .CHECKERS   (DEC_CHECKERS),
+      .HELD_W     (HELD_W),
       .ENCODER_EN (ENCODER_EN),
       .HARQ_EN    (HARQ_EN),
       .TABLE_EN   (TABLE_EN),
       .SOFT_OUT_EN(SOFT_OUT_EN)
-  ) u_check (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (desc_valid),
-      .in_ready (desc_ready),
-      .in_desc  (desc),
-      .in_ring  (desc_ring),
-      .in_index (desc_index),
-      .in_err   (desc_err),
-      .in_resp  (desc_resp),
-      .out_valid(checked_valid),
-      .out_ready(checked_ready),
-      .out_job  (checked_job)
+  ) u_dec_ring (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .beat_valid (beat_valid[RING_DEC]),
+      .beat_number(beat_number),
+      .beat_data  (beat_data),
+      .push_valid (push_valid[RING_DEC]),
+      .push_index (push_index),
+      .push_err   (push_err),
+      .push_resp  (push_resp),
+      .queue_pop  (queue_pop[RING_DEC]),
+      .job_valid  (ring_valid[RING_DEC]),
+      .job_ready  (ring_ready[RING_DEC]),
+      .job        (ring_job[RING_DEC]),
+      .held       (ring_held[RING_DEC])
+  );
+
+  ptd_jq_ring #(
+      .RING       (RING_ENC),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .CHECKERS   (ENC_CHECKERS),
+      .HELD_W     (HELD_W),
+      .ENCODER_EN (ENCODER_EN),
+      .HARQ_EN    (HARQ_EN),
+      .TABLE_EN   (TABLE_EN),
+      .SOFT_OUT_EN(SOFT_OUT_EN)
+  ) u_enc_ring (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .beat_valid (beat_valid[RING_ENC]),
+      .beat_number(beat_number),
+      .beat_data  (beat_data),
+      .push_valid (push_valid[RING_ENC]),
+      .push_index (push_index),
+      .push_err   (push_err),
+      .push_resp  (push_resp),
+      .queue_pop  (queue_pop[RING_ENC]),
+      .job_valid  (ring_valid[RING_ENC]),
+      .job_ready  (ring_ready[RING_ENC]),
+      .job        (ring_job[RING_ENC]),
+      .held       (ring_held[RING_ENC])
   );
 
   // ===========================================================================
   // Dispatch
   // ===========================================================================
-  // Each ring has one staging slot, and a ring is fetched only while nothing
-  // of it is between fetch and its slot. A job stuck behind a busy decoder
-  // or encoder then never holds up the other ring.
-  logic [RINGS-1:0] slot_valid;
-  logic [RINGS-1:0] slot_taken;
-  job_t [RINGS-1:0] slot_job;
-  logic             local_ready;
-
-  assign checked_ready = !slot_valid[checked_job.ring];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      staged     <= '0;
-      slot_valid <= '0;
-    end else begin
-      for (int ring = 0; ring < RINGS; ring++) begin
-        if (fetch_start && fetch_ring == ring_e'(ring)) begin
-          staged[ring] <= 1'b1;
-        end else if (slot_taken[ring]) begin
-          staged[ring] <= 1'b0;
-        end
-        if (checked_valid && checked_ready && checked_job.ring == ring_e'(ring)) begin
-          slot_valid[ring] <= 1'b1;
-        end else if (slot_taken[ring]) begin
-          slot_valid[ring] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (checked_valid && checked_ready) slot_job[checked_job.ring] <= checked_job;
-  end
-
   // Without the encoder, encode-ring jobs go straight to completion
-  assign dec_job.valid        = slot_valid[RING_DEC];
-  assign dec_job.job          = slot_job[RING_DEC];
-  assign slot_taken[RING_DEC] = dec_job.valid && dec_job.ready;
-  assign slot_taken[RING_ENC] = slot_valid[RING_ENC] && (ENCODER_EN ? enc_job.ready : local_ready);
+  assign dec_job.valid        = ring_valid[RING_DEC];
+  assign dec_job.job          = ring_job[RING_DEC];
+  assign ring_ready[RING_DEC] = dec_job.ready;
+  assign ring_ready[RING_ENC] = ENCODER_EN ? enc_job.ready : local_ready;
 
   // ===========================================================================
   // Completion
@@ -157,8 +181,8 @@ module ptd_job_queue
     done_valid[SRC_DEC]    = dec_done.valid;
     done_job[SRC_DEC]      = dec_done.job;
     done_job[SRC_DEC].ring = RING_DEC;
-    done_valid[SRC_LOCAL]  = slot_valid[RING_ENC] && !ENCODER_EN;
-    done_job[SRC_LOCAL]    = slot_job[RING_ENC];
+    done_valid[SRC_LOCAL]  = ring_valid[RING_ENC] && !ENCODER_EN;
+    done_job[SRC_LOCAL]    = ring_job[RING_ENC];
     done_valid[SRC_ENC]    = 1'b0;
     done_job[SRC_ENC]      = '0;
     done_job[SRC_ENC].ring = RING_ENC;
@@ -173,8 +197,8 @@ module ptd_job_queue
   assign local_ready    = done_ready[SRC_LOCAL];
 
   if (ENCODER_EN) begin : g_encoder
-    assign enc_job.valid  = slot_valid[RING_ENC];
-    assign enc_job.job    = slot_job[RING_ENC];
+    assign enc_job.valid  = ring_valid[RING_ENC];
+    assign enc_job.job    = ring_job[RING_ENC];
     assign enc_done.ready = done_ready[SRC_ENC];
   end else begin : g_no_encoder
     assign enc_job.valid  = 1'b0;
@@ -182,8 +206,14 @@ module ptd_job_queue
     assign enc_done.ready = 1'b0;
   end
 
+  ring_idx_t                           take_slot;
+  logic      [$clog2(CPL_SLOTS+1)-1:0] records_held;
+
   ptd_jq_complete #(
-      .SOURCES(SOURCES)
+      .SOURCES      (SOURCES),
+      .CPL_SLOTS    (CPL_SLOTS),
+      .CPL_BURST    (CPL_BURST),
+      .CPL_TRANSFERS(CPL_TRANSFERS)
   ) u_complete (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -202,6 +232,8 @@ module ptd_job_queue
       .record_done  (record_done),
       .record_error (record_error),
       .record_index (record_index),
+      .take_slot    (take_slot),
+      .records_held (records_held),
       .cpl_wr       (cpl_wr)
   );
 
@@ -231,16 +263,16 @@ module ptd_job_queue
   // ===========================================================================
   // Activity
   // ===========================================================================
-  // Counts jobs from the start of their fetch to their record reaching memory
+  // Counts descriptors from their read request to their record reaching
+  // memory. Descriptors of a transfer that are read again leave at its end.
   logic [INFLIGHT_W-1:0] inflight;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inflight <= '0;
-    end else if (fetch_start && !record_done) begin
-      inflight <= inflight + 1'b1;
-    end else if (record_done && !fetch_start) begin
-      inflight <= inflight - 1'b1;
+    end else begin
+      inflight <= inflight + (issue ? INFLIGHT_W'(issue_count) : '0) -
+          (release_valid ? INFLIGHT_W'(release_count) : '0) - INFLIGHT_W'(record_done);
     end
   end
 

@@ -5,7 +5,10 @@
 module ptd_jq_complete
   import ptd_pkg::*;
 #(
-    parameter int unsigned SOURCES = 3
+    parameter int unsigned SOURCES       = 3,
+    parameter int unsigned CPL_SLOTS     = 16,
+    parameter int unsigned CPL_BURST     = 8,
+    parameter int unsigned CPL_TRANSFERS = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,12 +36,21 @@ module ptd_jq_complete
     output logic      record_error,
     output ring_idx_t record_index,
 
+    // slot of the next record and records taken but not yet acknowledged
+    output ring_idx_t                           take_slot,
+    output logic      [$clog2(CPL_SLOTS+1)-1:0] records_held,
+
     ptd_dma_wr_if.client cpl_wr
 );
 
   localparam int unsigned CPL_ALIGN_W = $clog2(CPL_BYTES);
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
   localparam int unsigned CPL_W = CPL_BYTES * 8;
+  localparam int unsigned PTR_W = $clog2(CPL_SLOTS);
+  localparam int unsigned FILL_W = $clog2(CPL_SLOTS + 1);
+  localparam int unsigned BURST_W = $clog2(CPL_BURST + 1);
+  localparam int unsigned XFER_W = (CPL_TRANSFERS > 1) ? $clog2(CPL_TRANSFERS) : 1;
+  localparam int unsigned XFILL_W = $clog2(CPL_TRANSFERS + 1);
 
   // Record bit positions
   localparam int unsigned REC_STATUS = CPL_STATUS * 8;
@@ -53,26 +65,36 @@ module ptd_jq_complete
   localparam int unsigned REC_FLIPS = CPL_STATS * 8 + 16;
   localparam int unsigned REC_PHASE = CPL_PHASE * 8 + 31;
 
-  typedef enum logic [1:0] {
-    CPL_IDLE,
-    CPL_SEND,
-    CPL_WAIT,
-    CPL_HOLD
-  } cpl_state_e;
+  ring_idx_t size_mask;
+  assign size_mask = ~(RING_IDX_W'('1) << cpl_size);
 
-  cpl_state_e                state;
+  // ===========================================================================
+  // Record buffer
+  // ===========================================================================
+  // Entries run from head (oldest unacknowledged) over issue (next to write)
+  // to tail (next to take). Each pointer has its ring slot beside it.
+  logic      [    PTR_W-1:0] head;
+  logic      [    PTR_W-1:0] issue_ptr;
+  logic      [    PTR_W-1:0] tail;
+  logic      [   FILL_W-1:0] fill;
+  logic      [   FILL_W-1:0] waiting;
+  ring_idx_t                 issue_slot;
+  ring_idx_t                 tail_slot;
+  logic                      tail_phase;
+  logic      [CPL_SLOTS-1:0] entry_error;
 
   // ===========================================================================
   // Source choice
   // ===========================================================================
-  ring_idx_t                 size_mask;
   logic                      ring_full;
-  logic       [SOURCE_W-1:0] last_source;
-  logic       [SOURCE_W-1:0] pick;
+  logic                      can_take;
+  logic      [ SOURCE_W-1:0] last_source;
+  logic      [ SOURCE_W-1:0] pick;
   logic                      pick_valid;
+  logic                      take;
 
-  assign size_mask = ~(RING_IDX_W'('1) << cpl_size);
-  assign ring_full = ((cpl_prod + 1'b1) & size_mask) == cpl_cons;
+  assign ring_full = ((tail_slot + 1'b1) & size_mask) == cpl_cons;
+  assign can_take  = fill != FILL_W'(CPL_SLOTS) && !ring_full;
 
   // round robin, starting after the last source served
   always_comb begin
@@ -90,8 +112,10 @@ module ptd_jq_complete
 
   always_comb begin
     done_ready = '0;
-    if (state == CPL_IDLE && !ring_full && pick_valid) done_ready[pick] = 1'b1;
+    if (can_take && pick_valid) done_ready[pick] = 1'b1;
   end
+
+  assign take = |done_ready;
 
   // ===========================================================================
   // Record build
@@ -101,7 +125,6 @@ module ptd_jq_complete
   job_t             taken;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CPL_W-1:0] record;
-  logic             phase;
 
   always_comb begin
     taken                         = done_job[pick];
@@ -111,7 +134,7 @@ module ptd_jq_complete
     record[REC_DETAIL+:8]         = taken.err_field;
     record[REC_RING]              = taken.ring;
     record[REC_INDEX+:RING_IDX_W] = taken.ring_index;
-    record[REC_PHASE]             = phase;
+    record[REC_PHASE]             = tail_phase;
     if (taken.ring == RING_DEC) begin
       record[REC_HARQ+:2] = taken.harq_state;
       if (taken.status == ST_OK) begin
@@ -124,94 +147,248 @@ module ptd_jq_complete
     end
   end
 
-  // ===========================================================================
-  // Write sequence
-  // ===========================================================================
-  logic              req_pending;
-  logic              data_pending;
-  logic  [CPL_W-1:0] data;
-  addr_t             req_addr;
-  logic              is_error;
+  logic             buffer_read;
+  logic [PTR_W-1:0] buffer_addr;
+  logic [CPL_W-1:0] buffer_data;
+
+  ptd_ram_1r1w #(
+      .WIDTH(CPL_W),
+      .DEPTH(CPL_SLOTS)
+  ) u_records (
+      .clk  (clk),
+      .we   (take),
+      .waddr(tail),
+      .wdata(record),
+      .re   (buffer_read),
+      .raddr(buffer_addr),
+      .rdata(buffer_data)
+  );
 
   always_ff @(posedge clk) begin
+    if (take) entry_error[tail] <= taken.status != ST_OK;
+  end
+
+  // ===========================================================================
+  // Write decision
+  // ===========================================================================
+  // A write starts at once when nothing is in flight. Otherwise it waits
+  // for a full burst or the ring end, so that records share bursts when they
+  // arrive faster than one write round trip.
+  logic      [BURST_W-1:0] burst;
+  ring_idx_t               to_end;
+  logic      [XFILL_W-1:0] in_flight;
+  logic                    hold;
+  logic                    req_pending;
+  logic      [BURST_W-1:0] data_left;
+  logic                    start;
+
+  always_comb begin
+    to_end = (~issue_slot & size_mask) + 1'b1;
+    burst  = BURST_W'(CPL_BURST);
+    if (waiting < FILL_W'(burst)) burst = BURST_W'(waiting);
+    if (to_end < RING_IDX_W'(burst)) burst = BURST_W'(to_end);
+  end
+
+  assign start = !hold && waiting != '0 && in_flight != XFILL_W'(CPL_TRANSFERS) &&
+      !req_pending && data_left == '0 &&
+      (in_flight == '0 || burst == BURST_W'(CPL_BURST) || RING_IDX_W'(burst) == to_end);
+
+  // ===========================================================================
+  // Transfers in flight
+  // ===========================================================================
+  logic      [CPL_TRANSFERS-1:0][BURST_W-1:0] xfer_count;
+  ring_idx_t [CPL_TRANSFERS-1:0]              xfer_slot;
+  logic      [       XFER_W-1:0]              xfer_head;
+  logic      [       XFER_W-1:0]              xfer_tail;
+  logic                                       rsp_take;
+  logic                                       rsp_ok;
+  logic      [       FILL_W-1:0]              retire_left;
+  logic      [       FILL_W-1:0]              retire_sum;
+  logic                                       retry;
+
+  assign rsp_take    = cpl_wr.rsp_valid && cpl_wr.rsp_ready;
+  assign rsp_ok      = rsp_take && !cpl_wr.rsp_err && !hold;
+  assign retire_sum  = retire_left + (rsp_ok ? FILL_W'(xfer_count[xfer_head]) : '0);
+  assign record_done = retire_sum != '0;
+
+  // The rewrite waits until every response of the failed round is back
+  assign retry       = hold && !cpl_err_valid && in_flight == '0 && retire_left == '0;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      xfer_count[xfer_tail] <= burst;
+      xfer_slot[xfer_tail]  <= issue_slot;
+    end
+  end
+
+  // ===========================================================================
+  // Pointers and error state
+  // ===========================================================================
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state         <= CPL_IDLE;
-      last_source   <= '0;
-      req_pending   <= 1'b0;
-      data_pending  <= 1'b0;
+      head          <= '0;
+      issue_ptr     <= '0;
+      tail          <= '0;
+      fill          <= '0;
+      waiting       <= '0;
+      issue_slot    <= '0;
+      tail_slot     <= '0;
+      tail_phase    <= 1'b1;
       cpl_prod      <= '0;
-      phase         <= 1'b1;
+      last_source   <= '0;
+      xfer_head     <= '0;
+      xfer_tail     <= '0;
+      in_flight     <= '0;
+      retire_left   <= '0;
+      hold          <= 1'b0;
       cpl_err_valid <= 1'b0;
       cpl_err_resp  <= RESP_OKAY;
       cpl_err_index <= '0;
     end else begin
-      unique case (state)
-        CPL_IDLE: begin
-          if (|done_ready) begin
-            state        <= CPL_SEND;
-            last_source  <= pick;
-            req_pending  <= 1'b1;
-            data_pending <= 1'b1;
-          end
-        end
-        CPL_SEND: begin
-          if (cpl_wr.req_ready) req_pending <= 1'b0;
-          if (cpl_wr.data_ready) data_pending <= 1'b0;
-          if ((!req_pending || cpl_wr.req_ready) && (!data_pending || cpl_wr.data_ready)) begin
-            state <= CPL_WAIT;
-          end
-        end
-        CPL_WAIT: begin
-          if (cpl_wr.rsp_valid) begin
-            if (cpl_wr.rsp_err) begin
-              state         <= CPL_HOLD;
-              cpl_err_valid <= 1'b1;
-              cpl_err_resp  <= cpl_wr.rsp_resp;
-              cpl_err_index <= cpl_prod;
-            end else begin
-              state    <= CPL_IDLE;
-              cpl_prod <= (cpl_prod + 1'b1) & size_mask;
-              if (((cpl_prod + 1'b1) & size_mask) == '0) phase <= !phase;
-            end
-          end
-        end
-        CPL_HOLD: begin
-          // same record, same slot, once software clears the error
-          if (cpl_err_clear) begin
-            state         <= CPL_SEND;
-            cpl_err_valid <= 1'b0;
-            req_pending   <= 1'b1;
-            data_pending  <= 1'b1;
-          end
-        end
-        default: state <= CPL_IDLE;
-      endcase
+      automatic logic [FILL_W-1:0] waiting_next = waiting + FILL_W'(take);
 
+      // take
+      if (take) begin
+        last_source <= pick;
+        tail        <= tail + 1'b1;
+        tail_slot   <= (tail_slot + 1'b1) & size_mask;
+        if (((tail_slot + 1'b1) & size_mask) == '0) tail_phase <= !tail_phase;
+      end
+
+      // write
+      if (start) begin
+        issue_ptr  <= issue_ptr + PTR_W'(burst);
+        issue_slot <= (issue_slot + RING_IDX_W'(burst)) & size_mask;
+        waiting_next = waiting_next - FILL_W'(burst);
+        xfer_tail <= (xfer_tail == XFER_W'(CPL_TRANSFERS - 1)) ? '0 : xfer_tail + 1'b1;
+      end
+      if (rsp_take) begin
+        xfer_head <= (xfer_head == XFER_W'(CPL_TRANSFERS - 1)) ? '0 : xfer_head + 1'b1;
+      end
+      in_flight <= in_flight + XFILL_W'(start) - XFILL_W'(rsp_take);
+
+      // responses, the first failure of a round is kept
+      if (rsp_take && cpl_wr.rsp_err && !hold) begin
+        hold          <= 1'b1;
+        cpl_err_valid <= 1'b1;
+        cpl_err_resp  <= cpl_wr.rsp_resp;
+        cpl_err_index <= xfer_slot[xfer_head];
+      end else if (cpl_err_clear) begin
+        cpl_err_valid <= 1'b0;
+      end
+
+      // retire one record per cycle
+      retire_left <= retire_sum - FILL_W'(record_done);
+      if (record_done) begin
+        head     <= head + 1'b1;
+        cpl_prod <= (cpl_prod + 1'b1) & size_mask;
+      end
+      fill <= fill + FILL_W'(take) - FILL_W'(record_done);
+
+      // write again from the failed record
+      if (retry) begin
+        hold       <= 1'b0;
+        issue_ptr  <= head;
+        issue_slot <= cpl_prod;
+        waiting_next = fill + FILL_W'(take);
+      end
+      waiting <= waiting_next;
+
+      // Configuration is accepted only while idle, so nothing is in flight
       if (cpl_reset) begin
-        cpl_prod <= '0;
-        phase    <= 1'b1;
+        cpl_prod   <= '0;
+        issue_slot <= '0;
+        tail_slot  <= '0;
+        tail_phase <= 1'b1;
       end
     end
   end
 
+  assign record_error = entry_error[head];
+  assign record_index = cpl_prod;
+  assign take_slot    = tail_slot;
+  assign records_held = fill;
+
+  // ===========================================================================
+  // Request and data
+  // ===========================================================================
+  addr_t    req_addr;
+  dma_len_t req_len;
+
   always_ff @(posedge clk) begin
-    if (|done_ready) begin
-      data     <= record;
-      req_addr <= cpl_base + ADDR_W'({cpl_prod, CPL_ALIGN_W'(0)});
-      is_error <= taken.status != ST_OK;
+    if (!rst_n) begin
+      req_pending <= 1'b0;
+    end else if (start) begin
+      req_pending <= 1'b1;
+    end else if (cpl_wr.req_ready) begin
+      req_pending <= 1'b0;
     end
   end
 
-  assign cpl_wr.req_valid  = rst_n && state == CPL_SEND && req_pending;
-  assign cpl_wr.req_addr   = req_addr;
-  assign cpl_wr.req_len    = DMA_LEN_W'(CPL_BYTES);
-  assign cpl_wr.data_valid = rst_n && state == CPL_SEND && data_pending;
-  assign cpl_wr.data       = data;
-  assign cpl_wr.data_last  = 1'b1;
-  assign cpl_wr.rsp_ready  = state == CPL_WAIT;
+  always_ff @(posedge clk) begin
+    if (start) begin
+      req_addr <= cpl_base + ADDR_W'({issue_slot, CPL_ALIGN_W'(0)});
+      req_len  <= DMA_LEN_W'({burst, CPL_ALIGN_W'(0)});
+    end
+  end
 
-  assign record_done       = state == CPL_WAIT && cpl_wr.rsp_valid && !cpl_wr.rsp_err;
-  assign record_error      = is_error;
-  assign record_index      = cpl_prod;
+  // Beats are read one cycle ahead into a two-entry output buffer
+  localparam int unsigned OUT_DEPTH = 2;
+
+  logic [OUT_DEPTH-1:0][CPL_W-1:0] out_data;
+  logic [OUT_DEPTH-1:0]            out_last;
+  logic [          1:0]            out_fill;
+  logic                            out_rd;
+  logic                            out_wr;
+  logic                            out_pop;
+  logic                            read_pending;
+  logic                            read_last;
+  logic [    PTR_W-1:0]            data_ptr;
+
+  assign out_pop = cpl_wr.data_valid && cpl_wr.data_ready;
+  assign buffer_read = data_left != '0 &&
+      (2'(out_fill) + 2'(read_pending) - 2'(out_pop)) < 2'(OUT_DEPTH);
+  assign buffer_addr = data_ptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_left    <= '0;
+      data_ptr     <= '0;
+      read_pending <= 1'b0;
+      read_last    <= 1'b0;
+      out_fill     <= '0;
+      out_rd       <= 1'b0;
+      out_wr       <= 1'b0;
+    end else begin
+      if (start) begin
+        data_left <= burst;
+        data_ptr  <= issue_ptr;
+      end else if (buffer_read) begin
+        data_left <= data_left - 1'b1;
+        data_ptr  <= data_ptr + 1'b1;
+      end
+      read_pending <= buffer_read;
+      read_last    <= data_left == BURST_W'(1);
+
+      if (read_pending) out_wr <= !out_wr;
+      if (out_pop) out_rd <= !out_rd;
+      out_fill <= out_fill + 2'(read_pending) - 2'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending) begin
+      out_data[out_wr] <= buffer_data;
+      out_last[out_wr] <= read_last;
+    end
+  end
+
+  assign cpl_wr.req_valid  = rst_n && req_pending;
+  assign cpl_wr.req_addr   = req_addr;
+  assign cpl_wr.req_len    = req_len;
+  assign cpl_wr.data_valid = rst_n && out_fill != '0;
+  assign cpl_wr.data       = out_data[out_rd];
+  assign cpl_wr.data_last  = out_last[out_rd];
+  assign cpl_wr.rsp_ready  = 1'b1;
 
 endmodule

@@ -1,11 +1,16 @@
 // =============================================================================
-// ptd_jq_fetch.sv : descriptor fetch from the two rings
+// ptd_jq_fetch.sv : descriptor read-ahead for both rings
 // =============================================================================
 
 module ptd_jq_fetch
   import ptd_pkg::*;
 #(
-    parameter int unsigned RINGS = 2
+    parameter  int unsigned RINGS       = 2,
+    parameter  int unsigned QUEUE_DEPTH = 16,
+    parameter  int unsigned BURST_DESCS = 8,
+    parameter  int unsigned TRANSFERS   = 4,
+    localparam int unsigned ROOM_W      = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned COUNT_W     = $clog2(BURST_DESCS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,50 +22,81 @@ module ptd_jq_fetch
     input  ring_idx_t [RINGS-1:0]                  ring_prod,
     input  logic      [RINGS-1:0]                  ring_reset,
     output ring_idx_t [RINGS-1:0]                  ring_cons,
-
-    // the ring can take another job
-    input logic [RINGS-1:0] ring_open,
+    output logic      [RINGS-1:0]                  ring_active,
 
     ptd_dma_rd_if.client desc_rd,
 
-    output logic  fetch_start,
-    output ring_e fetch_ring,
+    // beats into the prefetch queues
+    output logic      [RINGS-1:0] beat_valid,
+    output logic      [      1:0] beat_number,
+    output beat_t                 beat_data,
+    output logic      [RINGS-1:0] push_valid,
+    output ring_idx_t             push_index,
+    output logic                  push_err,
+    output logic      [      1:0] push_resp,
+    input  logic      [RINGS-1:0] queue_pop,
 
-    // fetched descriptor
-    output logic                         desc_valid,
-    input  logic                         desc_ready,
-    output logic      [DESC_BYTES*8-1:0] desc,
-    output ring_e                        desc_ring,
-    output ring_idx_t                    desc_index,
-    output logic                         desc_err,
-    output logic      [             1:0] desc_resp
+    // transfer events
+    output logic                    issue,
+    output ring_e                   issue_ring,
+    output ring_idx_t               issue_first,
+    output logic      [COUNT_W-1:0] issue_count,
+    output logic                    release_valid,
+    output logic      [COUNT_W-1:0] release_count
 );
 
   localparam int unsigned DESC_ALIGN_W = $clog2(DESC_BYTES);
   localparam int unsigned BEAT_W = $clog2(DESC_BEATS);
+  localparam int unsigned XFER_BEATS_W = $clog2(BURST_DESCS * DESC_BEATS);
+  localparam int unsigned SLOT_W = (TRANSFERS > 1) ? $clog2(TRANSFERS) : 1;
+  localparam int unsigned FILL_W = $clog2(TRANSFERS + 1);
 
-  typedef enum logic [1:0] {
-    FETCH_IDLE,
-    FETCH_REQ,
-    FETCH_DATA,
-    FETCH_HOLD
-  } fetch_state_e;
-
-  fetch_state_e             state;
+  typedef struct packed {
+    ring_e              ring;
+    ring_idx_t          first;
+    logic [COUNT_W-1:0] count;
+    logic               drop;
+  } transfer_t;
 
   // ===========================================================================
-  // Ring choice
+  // Transfer FIFO
   // ===========================================================================
-  logic         [RINGS-1:0] ring_ready;
-  ring_e                    last_ring;
-  ring_e                    next_ring;
+  transfer_t [TRANSFERS-1:0] transfer;
+  logic      [TRANSFERS-1:0] transfer_live;
+  logic      [   SLOT_W-1:0] head;
+  logic      [   SLOT_W-1:0] tail;
+  logic      [   FILL_W-1:0] fill;
+  transfer_t                 current;
+
+  assign current = transfer[head];
+
+  // ===========================================================================
+  // Transfer decision
+  // ===========================================================================
+  ring_idx_t [RINGS-1:0]              fetch_index;
+  logic      [RINGS-1:0][ ROOM_W-1:0] reserved;
+  logic      [RINGS-1:0][COUNT_W-1:0] ring_count;
+  logic      [RINGS-1:0]              ring_ready;
+  logic      [RINGS-1:0]              rewind;
+  ring_e                              last_ring;
+  ring_e                              next_ring;
+  logic                               req_pending;
+  logic                               decide;
 
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
-      ring_ready[ring] = ring_enable[ring] && ring_open[ring] && ring_prod[ring] != ring_cons[ring];
+      automatic ring_idx_t size_mask = ~(RING_IDX_W'('1) << ring_size[ring]);
+      automatic ring_idx_t waiting = (ring_prod[ring] - fetch_index[ring]) & size_mask;
+      automatic ring_idx_t to_end = (~fetch_index[ring] & size_mask) + 1'b1;
+      automatic ring_idx_t count = RING_IDX_W'(BURST_DESCS);
+      if (waiting < count) count = waiting;
+      if (to_end < count) count = to_end;
+      ring_count[ring] = COUNT_W'(count);
+      ring_ready[ring] = ring_enable[ring] && waiting != '0 && !ring_reset[ring] && !rewind[ring] &&
+          (ROOM_W + 1)'(reserved[ring]) + (ROOM_W + 1)'(count) <= (ROOM_W + 1)'(QUEUE_DEPTH);
     end
 
-    // alternate when both rings have work
+    // alternate when both rings can be read
     if (ring_ready[RING_DEC] && ring_ready[RING_ENC]) begin
       next_ring = (last_ring == RING_DEC) ? RING_ENC : RING_DEC;
     end else begin
@@ -68,95 +104,177 @@ module ptd_jq_fetch
     end
   end
 
-  assign fetch_start = (state == FETCH_IDLE) && (|ring_ready);
-  assign fetch_ring  = next_ring;
+  assign decide = (|ring_ready) && fill != FILL_W'(TRANSFERS) &&
+      (!req_pending || desc_rd.req_ready);
+
+  assign issue = decide;
+  assign issue_ring = next_ring;
+  assign issue_first = fetch_index[next_ring];
+  assign issue_count = ring_count[next_ring];
 
   // ===========================================================================
-  // Fetch sequence
+  // Returned beats
   // ===========================================================================
-  logic      [BEAT_W-1:0] beat;
-  logic                   data_beat;
-  logic                   stale;
-  ring_idx_t              next_index;
+  logic      [XFER_BEATS_W-1:0] beats;
+  logic                         beat_take;
+  logic                         beat_keep;
+  logic                         desc_end;
+  logic                         fail;
+  logic      [     COUNT_W-1:0] desc_number;
+  logic      [     COUNT_W-1:0] pushed;
+  ring_idx_t                    fail_next;
+  ring_idx_t                    current_mask;
 
-  assign data_beat  = (state == FETCH_DATA) && desc_rd.data_valid;
-  assign next_index = (desc_index + 1'b1) & ~(RING_IDX_W'('1) << ring_size[desc_ring]);
+  assign beat_take    = desc_rd.data_valid && desc_rd.data_ready;
+  assign beat_keep    = beat_take && !current.drop;
+  assign fail         = beat_keep && desc_rd.data_err;
+  assign desc_end     = beat_keep && !desc_rd.data_err && beats[BEAT_W-1:0] == '1;
+  assign desc_number  = COUNT_W'(beats >> BEAT_W);
+  assign current_mask = ~(RING_IDX_W'('1) << ring_size[current.ring]);
+  assign push_index   = (current.first + RING_IDX_W'(desc_number)) & current_mask;
+  assign fail_next    = (push_index + 1'b1) & current_mask;
+
+  // Descriptors the transfer put into its queue, counting this beat
+  assign pushed       = current.drop ? '0 : desc_number + COUNT_W'(desc_end || fail);
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      beat_valid[ring] = beat_keep && !desc_rd.data_err && current.ring == ring_e'(ring);
+      push_valid[ring] = (desc_end || fail) && current.ring == ring_e'(ring);
+      rewind[ring]     = fail && current.ring == ring_e'(ring);
+    end
+  end
+
+  assign beat_number   = beats[BEAT_W-1:0];
+  assign beat_data     = desc_rd.data;
+  assign push_err      = desc_rd.data_err;
+  assign push_resp     = desc_rd.data_resp;
+
+  assign release_valid = beat_take && desc_rd.data_last;
+  assign release_count = current.count - pushed;
+
+  // ===========================================================================
+  // Ring state
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_index <= '0;
+      ring_cons   <= '0;
+      reserved    <= '0;
+      last_ring   <= RING_ENC;
+      beats       <= '0;
+    end else begin
+      if (decide) last_ring <= next_ring;
+
+      if (beat_take) beats <= desc_rd.data_last ? '0 : beats + 1'b1;
+
+      for (int ring = 0; ring < RINGS; ring++) begin
+        automatic ring_idx_t size_mask = ~(RING_IDX_W'('1) << ring_size[ring]);
+        automatic logic [ROOM_W-1:0] room_add = '0;
+        automatic logic [ROOM_W-1:0] room_sub = ROOM_W'(queue_pop[ring]);
+
+        // A base or size write is held off while a read of the ring is in
+        // flight, so the reset never meets an advance of the same ring.
+        if (ring_reset[ring]) begin
+          fetch_index[ring] <= '0;
+          ring_cons[ring]   <= '0;
+        end else begin
+          if (rewind[ring]) begin
+            fetch_index[ring] <= fail_next;
+          end else if (decide && next_ring == ring_e'(ring)) begin
+            fetch_index[ring] <= (fetch_index[ring] + RING_IDX_W'(ring_count[ring])) & size_mask;
+          end
+          if (push_valid[ring]) ring_cons[ring] <= (ring_cons[ring] + 1'b1) & size_mask;
+        end
+
+        if (decide && next_ring == ring_e'(ring)) room_add = ROOM_W'(ring_count[ring]);
+        if (release_valid && current.ring == ring_e'(ring)) begin
+          room_sub = room_sub + ROOM_W'(release_count);
+        end
+        reserved[ring] <= reserved[ring] + room_add - room_sub;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Transfer FIFO update
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head          <= '0;
+      tail          <= '0;
+      fill          <= '0;
+      transfer_live <= '0;
+    end else begin
+      // a failed beat discards the younger reads of its ring
+      for (int slot = 0; slot < TRANSFERS; slot++) begin
+        if (fail && transfer_live[slot] && transfer[slot].ring == current.ring) begin
+          transfer[slot].drop <= 1'b1;
+        end
+      end
+
+      if (decide) begin
+        transfer[tail].ring  <= next_ring;
+        transfer[tail].first <= fetch_index[next_ring];
+        transfer[tail].count <= ring_count[next_ring];
+        transfer[tail].drop  <= 1'b0;
+        transfer_live[tail]  <= 1'b1;
+        tail                 <= (tail == SLOT_W'(TRANSFERS - 1)) ? '0 : tail + 1'b1;
+      end
+      if (release_valid) begin
+        transfer_live[head] <= 1'b0;
+        head                <= (head == SLOT_W'(TRANSFERS - 1)) ? '0 : head + 1'b1;
+      end
+      fill <= fill + FILL_W'(decide) - FILL_W'(release_valid);
+    end
+  end
+
+  always_comb begin
+    ring_active = '0;
+    for (int slot = 0; slot < TRANSFERS; slot++) begin
+      if (transfer_live[slot]) ring_active[transfer[slot].ring] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Request
+  // ===========================================================================
+  addr_t    req_addr;
+  dma_len_t req_len;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state     <= FETCH_IDLE;
-      last_ring <= RING_ENC;
-      ring_cons <= '0;
-      stale     <= 1'b0;
-      beat      <= '0;
-    end else begin
-      unique case (state)
-        FETCH_IDLE: begin
-          if (fetch_start) begin
-            state     <= FETCH_REQ;
-            last_ring <= next_ring;
-            stale     <= 1'b0;
-            beat      <= '0;
-          end
-        end
-        FETCH_REQ: begin
-          if (desc_rd.req_ready) state <= FETCH_DATA;
-        end
-        FETCH_DATA: begin
-          if (data_beat) begin
-            beat <= beat + 1'b1;
-            if (desc_rd.data_last) state <= FETCH_HOLD;
-          end
-        end
-        FETCH_HOLD: begin
-          if (desc_ready) state <= FETCH_IDLE;
-        end
-        default: state <= FETCH_IDLE;
-      endcase
-
-      // A base or size write on a disabled ring can land while its last fetch
-      // is still in flight. The reset index then wins over the advance.
-      for (int ring = 0; ring < RINGS; ring++) begin
-        if (ring_reset[ring]) begin
-          ring_cons[ring] <= '0;
-          if (state != FETCH_IDLE && desc_ring == ring_e'(ring)) stale <= 1'b1;
-        end else if (data_beat && desc_rd.data_last && !stale && desc_ring == ring_e'(ring)) begin
-          ring_cons[ring] <= next_index;
-        end
-      end
+      req_pending <= 1'b0;
+    end else if (decide) begin
+      req_pending <= 1'b1;
+    end else if (desc_rd.req_ready) begin
+      req_pending <= 1'b0;
     end
   end
 
-  // ===========================================================================
-  // Request and data capture
-  // ===========================================================================
-  logic  [DESC_BEATS-1:0][AXI_DATA_W-1:0] desc_beats;
-  addr_t                                  req_addr;
+  // Both rings' addresses are formed in parallel, so the decision only
+  // selects one and the 48-bit add stays off the decision path
+  addr_t [RINGS-1:0] ring_addr;
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      ring_addr[ring] = ring_base[ring] + ADDR_W'({fetch_index[ring], DESC_ALIGN_W'(0)});
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (fetch_start) begin
-      desc_ring  <= next_ring;
-      desc_index <= ring_cons[next_ring];
-      req_addr   <= ring_base[next_ring] + ADDR_W'({ring_cons[next_ring], DESC_ALIGN_W'(0)});
-      desc_err   <= 1'b0;
-      desc_resp  <= RESP_OKAY;
-    end
-    if (data_beat) begin
-      desc_beats[beat] <= desc_rd.data;
-      if (desc_rd.data_err) begin
-        desc_err  <= 1'b1;
-        desc_resp <= desc_rd.data_resp;
-      end
+    if (decide) begin
+      req_addr <= ring_addr[next_ring];
+      req_len  <= DMA_LEN_W'({ring_count[next_ring], DESC_ALIGN_W'(0)});
     end
   end
 
-  assign desc_rd.req_valid  = rst_n && state == FETCH_REQ;
+  assign desc_rd.req_valid  = rst_n && req_pending;
   assign desc_rd.req_addr   = req_addr;
-  assign desc_rd.req_len    = DMA_LEN_W'(DESC_BYTES);
-  assign desc_rd.data_ready = (state == FETCH_DATA);
+  assign desc_rd.req_len    = req_len;
 
-  assign desc_valid         = (state == FETCH_HOLD);
-  assign desc               = desc_beats;
+  // Room for every requested descriptor is reserved, so data never waits
+  assign desc_rd.data_ready = rst_n;
 
   // Descriptor reads are whole beats, so the byte count carries nothing
   logic unused_bytes;

@@ -51,6 +51,7 @@ rtl/ptd_jq_complete.sv
 rtl/ptd_jq_fetch.sv
 rtl/ptd_jq_irq.sv
 rtl/ptd_jq_qpp.sv
+rtl/ptd_jq_ring.sv
 rtl/ptd_llr_store.sv
 rtl/ptd_output.sv
 rtl/ptd_perm_blocked.sv

@@ -171,6 +171,7 @@ package ptd_pkg;
   // Ring CTRL and STATUS fields
   localparam int unsigned RING_CTRL_ENABLE  = 0;
   localparam int unsigned RING_CTRL_BAD_DB  = 8;
+  localparam int unsigned RING_CTRL_ACTIVE  = 16;
   localparam int unsigned STATUS_BUSY       = 0;
   localparam int unsigned STATUS_DEC_IDLE   = 1;
   localparam int unsigned STATUS_ENC_IDLE   = 2;

@@ -55,6 +55,7 @@
 
 #define PTD_RING_CTRL_ENABLE    (1u << 0)
 #define PTD_RING_CTRL_BAD_DB    (1u << 8)
+#define PTD_RING_CTRL_ACTIVE    (1u << 16)
 
 #define PTD_IRQ_COUNT           (1u << 0)
 #define PTD_IRQ_TIMER           (1u << 1)

@@ -19,6 +19,8 @@ JQ_RTL := \
 	$(JQ_ROOT)/rtl/ptd_jq_fetch.sv \
 	$(JQ_ROOT)/rtl/ptd_jq_qpp.sv \
 	$(JQ_ROOT)/rtl/ptd_jq_check.sv \
+	$(JQ_ROOT)/rtl/ptd_ram_1r1w.sv \
+	$(JQ_ROOT)/rtl/ptd_jq_ring.sv \
 	$(JQ_ROOT)/rtl/ptd_jq_complete.sv \
 	$(JQ_ROOT)/rtl/ptd_jq_irq.sv \
 	$(JQ_ROOT)/rtl/ptd_job_queue.sv
@@ -29,7 +31,7 @@ JQ_CHK := \
 
 # The C++ is built at -O0 because these runs are short and compile time
 # dominates.
-JQ_VFLAGS := --binary --timing --assert -j 0 \
+JQ_VFLAGS := --binary --timing --assert -j $(JOBS) \
 	--x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"

@@ -112,6 +112,37 @@ package jq_ref_pkg;
     f2 = radical(k);
   endfunction
 
+
+  // ===========================================================================
+  // Ring rules
+  // ===========================================================================
+  localparam int BURST_DESCS = 8;
+  localparam int DESC_BEATS = 4;
+
+  // Largest read that may start at index first: up to eight descriptors,
+  // never past the producer index or the ring end
+  function automatic int max_transfer(int first, int prod, int log2_size);
+    int size = 1 << log2_size;
+    int waiting = (prod - first + size) % size;
+    int to_end = size - first;
+    int most = BURST_DESCS;
+    if (waiting < most) most = waiting;
+    if (to_end < most) most = to_end;
+    return most;
+  endfunction
+
+  // Descriptor of a read that a failing beat belongs to, counted from the
+  // first descriptor of the read
+  function automatic int failing_descriptor(int beat);
+    return beat / DESC_BEATS;
+  endfunction
+
+  // A record may go to a slot only while one slot stays empty before CPL_CONS
+  function automatic bit slot_allowed(int slot, int cons, int log2_size);
+    int size = 1 << log2_size;
+    return (slot - cons + size) % size < size - 1;
+  endfunction
+
   // ===========================================================================
   // Descriptor packing
   // ===========================================================================

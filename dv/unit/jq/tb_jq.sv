@@ -165,6 +165,10 @@ module tb_jq
   bit         inject_dma_errors;
   bit         fast_downstream;
   bit         hold_encoder;
+  bit         hold_decoder;
+  int         wr_wait_extra;
+  int         rd_log_first      [2]   [$];
+  int         rd_log_count      [2]   [$];
   int         cpl_fail_plan     [$];
 
   function automatic void clear_model();
@@ -189,82 +193,156 @@ module tb_jq
     inject_dma_errors = 1;
     fast_downstream   = 0;
     hold_encoder      = 0;
+    hold_decoder      = 0;
+    wr_wait_extra     = 0;
     cpl_fail_plan.delete();
+    for (int ring = 0; ring < 2; ring++) begin
+      rd_log_first[ring].delete();
+      rd_log_count[ring].delete();
+    end
   endfunction
 
   // ===========================================================================
   // Descriptor read model
   // ===========================================================================
-  bit rd_active;
-  int rd_wait;
-  int rd_beat;
-  int rd_ring;
-  int rd_index;
-  int rd_resp;
+  // Reads are accepted while up to RD_OUTSTANDING are open and return in
+  // request order after a random latency. A slot set to fail returns its
+  // response on one beat, which ends the read. The model follows the rules
+  // of the specification: the failing descriptor is consumed, and the read
+  // restarts after it, discarding the younger reads of the ring.
+  localparam int RD_OUTSTANDING = 6;
+
+  typedef struct {
+    int ring;
+    int first;
+    int count;
+    int ready_cycle;
+    bit dropped;
+  } rd_read_t;
+
+  rd_read_t rd_queue[$];
+  int       rd_beat;
+  int       rd_max_open;
+  int       slot_fail_beat[2][int];
+  int       rewind_to[2];
+  bit       rewind_skip[2];
+
+  function automatic int ring_of_addr(addr_t addr);
+    for (int ring = 0; ring < 2; ring++) begin
+      if (addr >= ring_base[ring] && addr < ring_base[ring] + (DESC_BYTES << ring_size[ring])) begin
+        return ring;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void accept_read(addr_t addr, dma_len_t len);
+    rd_read_t entry;
+    int       most;
+    entry.ring = ring_of_addr(addr);
+    if (entry.ring < 0) begin
+      fail($sformatf("descriptor read outside both rings at %h", addr));
+      entry.ring = 0;
+    end
+    entry.first = int'((addr - ring_base[entry.ring]) / DESC_BYTES);
+    entry.count = int'(len) / DESC_BYTES;
+    entry.dropped = 0;
+    if (int'(len) % DESC_BYTES != 0 || entry.count == 0) fail($sformatf("read length %0d", len));
+
+    // a read decided before a rewind still starts at the old place
+    if (rewind_skip[entry.ring]) begin
+      rewind_skip[entry.ring] = 0;
+      entry.dropped = 1;
+    end
+    if (entry.first != tb_fetch[entry.ring]) begin
+      fail($sformatf("ring %0d read from index %0d, expected %0d", entry.ring, entry.first,
+                     tb_fetch[entry.ring]));
+    end
+    most = max_transfer(entry.first, tb_prod[entry.ring], ring_size[entry.ring]);
+    if (entry.count > most) begin
+      fail($sformatf("ring %0d read of %0d from %0d, at most %0d allowed", entry.ring,
+                     entry.count, entry.first, most));
+    end
+    if (check_alternation && alternation_grace > 0) begin
+      alternation_grace--;
+    end else if (check_alternation && entry.ring == last_fetch_ring &&
+                 tb_fetch[1-entry.ring] != tb_prod[1-entry.ring]) begin
+      fail("fetch did not alternate while both rings had work");
+    end
+    last_fetch_ring = entry.ring;
+    tb_fetch[entry.ring] = (entry.first + entry.count) % (1 << ring_size[entry.ring]);
+    if (entry.dropped) tb_fetch[entry.ring] = rewind_to[entry.ring];
+    rd_log_first[entry.ring].push_back(entry.first);
+    rd_log_count[entry.ring].push_back(entry.count);
+    entry.ready_cycle = cycle + $urandom_range(2, 40) + fetch_wait_extra;
+    rd_queue.push_back(entry);
+    if (rd_queue.size() > rd_max_open) rd_max_open = rd_queue.size();
+  endfunction
+
+  // The failing beat of a descriptor, or -1
+  function automatic int fail_beat_of(int ring, int index);
+    if (!slot_fail[ring].exists(index) || slot_fail[ring][index] == 0) return -1;
+    return slot_fail_beat[ring].exists(index) ? slot_fail_beat[ring][index] : 0;
+  endfunction
+
+  // The failing descriptor is consumed; the rest of its read and the younger
+  // reads of the ring are read again
+  function automatic void rewind(int ring, int index);
+    rewind_to[ring] = (index + 1) % (1 << ring_size[ring]);
+    for (int i = 1; i < rd_queue.size(); i++) begin
+      if (rd_queue[i].ring == ring) rd_queue[i].dropped = 1;
+    end
+    if (desc_rd.req_valid && !desc_rd.req_ready && ring_of_addr(desc_rd.req_addr) == ring) begin
+      rewind_skip[ring] = 1;
+    end else begin
+      tb_fetch[ring] = rewind_to[ring];
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_active = 0;
+      rd_queue.delete();
+      rd_beat = 0;
+      rewind_skip = '{0, 0};
       desc_rd.req_ready  <= 1'b0;
       desc_rd.data_valid <= 1'b0;
     end else begin
+      if (desc_rd.req_valid && desc_rd.req_ready) accept_read(desc_rd.req_addr, desc_rd.req_len);
+
       if (desc_rd.data_valid && desc_rd.data_ready) begin
-        if (desc_rd.data_last) rd_active = 0;
-        else rd_beat++;
+        automatic rd_read_t head = rd_queue[0];
+        automatic int index = (head.first + failing_descriptor(rd_beat)) % (1 << ring_size[head.ring]);
+        if (desc_rd.data_err && !head.dropped) rewind(head.ring, index);
+        if (desc_rd.data_last) begin
+          void'(rd_queue.pop_front());
+          rd_beat = 0;
+        end else begin
+          rd_beat++;
+        end
       end
 
-      if (desc_rd.req_valid && desc_rd.req_ready) begin
-        rd_ring = -1;
-        for (int ring = 0; ring < 2; ring++) begin
-          if (desc_rd.req_addr >= ring_base[ring] &&
-              desc_rd.req_addr < ring_base[ring] + (DESC_BYTES << ring_size[ring])) begin
-            rd_ring = ring;
-          end
-        end
-        if (rd_ring < 0) begin
-          fail($sformatf("descriptor read outside both rings at %h", desc_rd.req_addr));
-          rd_ring = 0;
-        end
-        rd_index = int'((desc_rd.req_addr - ring_base[rd_ring]) / DESC_BYTES);
-        if (desc_rd.req_len != DMA_LEN_W'(DESC_BYTES)) fail("descriptor read length");
-        if (rd_index != tb_fetch[rd_ring]) begin
-          fail($sformatf(
-               "ring %0d fetched index %0d, expected %0d", rd_ring, rd_index, tb_fetch[rd_ring]));
-        end
-        if (tb_fetch[rd_ring] == tb_prod[rd_ring])
-          fail($sformatf("ring %0d fetched past PROD", rd_ring));
-        if (check_alternation && alternation_grace > 0) begin
-          alternation_grace--;
-        end else if (check_alternation && rd_ring == last_fetch_ring &&
-                     tb_fetch[1-rd_ring] != tb_prod[1-rd_ring]) begin
-          fail("fetch did not alternate while both rings had work");
-        end
-        last_fetch_ring   = rd_ring;
-        tb_fetch[rd_ring] = (tb_fetch[rd_ring] + 1) % (1 << ring_size[rd_ring]);
-        rd_resp           = slot_fail[rd_ring].exists(rd_index) ? slot_fail[rd_ring][rd_index] : 0;
-        rd_active         = 1;
-        rd_beat           = 0;
-        rd_wait           = $urandom_range(2, 40) + fetch_wait_extra;
-      end
-
-      desc_rd.req_ready <= !rd_active && $urandom_range(0, 3) != 0;
+      desc_rd.req_ready <= rd_queue.size() < RD_OUTSTANDING && $urandom_range(0, 3) != 0;
 
       if (!(desc_rd.data_valid && !desc_rd.data_ready)) begin
-        if (rd_active && rd_wait == 0 && $urandom_range(0, 3) != 0) begin
+        desc_rd.data_valid <= 1'b0;
+        if (rd_queue.size() != 0 && rd_queue[0].ready_cycle <= cycle && $urandom_range(0, 3) != 0)
+        begin
+          automatic rd_read_t head = rd_queue[0];
+          automatic int       desc = failing_descriptor(rd_beat);
+          automatic int       index = (head.first + desc) % (1 << ring_size[head.ring]);
+          automatic int       resp = slot_fail[head.ring].exists(index) ? slot_fail[head.ring][index] : 0;
+          automatic bit       bad = fail_beat_of(head.ring, index) == rd_beat % DESC_BEATS;
           desc_rd.data_valid <= 1'b1;
-          desc_rd.data_resp  <= 2'(rd_resp);
-          desc_rd.data_err   <= rd_resp != 0;
-          desc_rd.data_last  <= rd_resp != 0 || rd_beat == DESC_BEATS - 1;
-          desc_rd.data_bytes <= (rd_resp != 0) ? '0 : (BEAT_OFS_W + 1)'(BEAT_BYTES);
+          desc_rd.data_resp  <= bad ? 2'(resp) : RESP_OKAY;
+          desc_rd.data_err   <= bad;
+          desc_rd.data_last  <= bad || rd_beat == DESC_BEATS * head.count - 1;
+          desc_rd.data_bytes <= bad ? '0 : (BEAT_OFS_W + 1)'(BEAT_BYTES);
           for (int b = 0; b < BEAT_BYTES; b++) begin
-            desc_rd.data[b*8+:8] <= (rd_resp != 0) ? 8'($urandom) :
-                slot[rd_ring][rd_index][rd_beat*BEAT_BYTES+b];
+            desc_rd.data[b*8+:8] <= bad ? 8'($urandom) :
+                slot[head.ring][index][(rd_beat%DESC_BEATS)*BEAT_BYTES+b];
           end
-        end else begin
-          desc_rd.data_valid <= 1'b0;
         end
       end
-      if (rd_active && rd_wait > 0) rd_wait--;
     end
   end
 
@@ -343,9 +421,10 @@ module tb_jq
       end
       if (dec_done.valid && dec_done.ready) void'(pipe[0].pop_front());
 
-      dec_job.ready <= fast_downstream || (pipe[0].size() < PIPE_DEPTH && $urandom_range(
+      dec_job.ready <= !hold_decoder &&
+          (fast_downstream || (pipe[0].size() < PIPE_DEPTH && $urandom_range(
           0, 3
-      ) != 0);
+      ) != 0));
       if (!(dec_done.valid && !dec_done.ready)) begin
         if (pipe[0].size() != 0 && pipe[0][0].release_cycle <= cycle && $urandom_range(0, 1)) begin
           dec_done.valid <= 1'b1;
@@ -405,11 +484,31 @@ module tb_jq
   // ===========================================================================
   // Completion record model
   // ===========================================================================
-  bit    wr_req_seen;
-  bit    wr_data_seen;
-  int    wr_wait;
-  int    wr_index;
-  beat_t wr_data;
+  // Record writes are accepted while up to WR_OUTSTANDING are open. Beats
+  // are matched to requests in order, and each write responds after its
+  // last beat and a random latency, in request order. Records are checked
+  // when their write is acknowledged in ring order. After a failed write the
+  // model ignores later responses until the write is retried from CPL_PROD.
+  localparam int WR_OUTSTANDING = 8;
+
+  typedef struct {
+    int first;
+    int count;
+    int beat_start;
+    int wait_cycles;
+  } wr_write_t;
+
+  wr_write_t wr_queue[$];
+  beat_t     wr_beats[$];
+  bit        wr_lasts[$];
+  int        wr_assigned;
+  int        wr_base_beat;
+  int        wr_max_open;
+  bit        wr_hold;
+  int        wr_err_slot;
+  int        wr_late;
+  int        wr_err_count;
+  bit        land_partial;
 
   function automatic beat_t expected_record(int ring);
     beat_t      record = '0;
@@ -452,64 +551,120 @@ module tb_jq
     return record;
   endfunction
 
+  function automatic void accept_write(addr_t addr, dma_len_t len);
+    wr_write_t entry;
+    entry.first       = int'((addr - CPL_BASE) / CPL_BYTES);
+    entry.count       = int'(len) / CPL_BYTES;
+    entry.beat_start  = wr_assigned;
+    entry.wait_cycles = $urandom_range(1, 30) + wr_wait_extra;
+    wr_assigned += entry.count;
+    if (int'(len) % CPL_BYTES != 0 || entry.count == 0 || entry.count > 8) begin
+      fail($sformatf("record write length %0d", len));
+    end
+    if (entry.first + entry.count > (1 << cpl_size)) fail("record write past the ring end");
+    // A write can start in the cycle of the failing response. It belongs to
+    // the failed round, and only the first write after the round is a retry.
+    if (wr_hold && wr_queue.size() != 0) begin
+      wr_late++;
+      if (wr_late > 1) fail("record write started while a failed write was held");
+    end else if (wr_hold) begin
+      wr_late = 0;
+      if (entry.first != cpl_prod) begin
+        fail($sformatf("retry writes slot %0d, expected %0d", entry.first, cpl_prod));
+      end
+      wr_hold = 0;
+    end
+    for (int i = 0; i < entry.count; i++) begin
+      if (!slot_allowed(entry.first + i, cpl_cons_newest, cpl_size)) begin
+        fail("record written into a full completion ring");
+      end
+    end
+    wr_queue.push_back(entry);
+    if (wr_queue.size() > wr_max_open) wr_max_open = wr_queue.size();
+  endfunction
+
+  // Records of an acknowledged write, in ring order
+  function automatic void acknowledge(wr_write_t entry);
+    if (entry.first != cpl_prod) begin
+      fail($sformatf("write of slot %0d acknowledged, expected slot %0d", entry.first, cpl_prod));
+    end
+    for (int i = 0; i < entry.count; i++) begin
+      automatic beat_t data = wr_beats[entry.beat_start+i-wr_base_beat];
+      automatic beat_t want = expected_record(int'(data[48]));
+      if (data != want) begin
+        fail($sformatf("record %0d is %h, expected %h", cpl_prod, data, want));
+      end
+      cpl_mem[cpl_prod] = data;
+      records++;
+      records_by_ring[data[48]]++;
+      cpl_prod = (cpl_prod + 1) % (1 << cpl_size);
+      if (cpl_prod == 0) cpl_phase = 1 - cpl_phase;
+    end
+    last_ok_cycle = cycle;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_req_seen  = 0;
-      wr_data_seen = 0;
+      wr_queue.delete();
+      wr_beats.delete();
+      wr_lasts.delete();
+      wr_assigned  = 0;
+      wr_base_beat = 0;
+      wr_hold      = 0;
       cpl_wr.req_ready  <= 1'b0;
       cpl_wr.data_ready <= 1'b0;
       cpl_wr.rsp_valid  <= 1'b0;
     end else begin
-      if (cpl_wr.req_valid && cpl_wr.req_ready) begin
-        wr_req_seen = 1;
-        wr_wait     = $urandom_range(1, 30);
-        wr_index    = int'((cpl_wr.req_addr - CPL_BASE) / CPL_BYTES);
-        if (cpl_wr.req_addr != CPL_BASE + addr_t'(CPL_BYTES * cpl_prod)) begin
-          fail($sformatf("record written at %h, expected slot %0d", cpl_wr.req_addr, cpl_prod));
-        end
-        if (cpl_wr.req_len != DMA_LEN_W'(CPL_BYTES)) fail("record length");
-        if ((wr_index - cpl_cons_newest + (1 << cpl_size)) % (1 << cpl_size) >=
-            (1 << cpl_size) - 1) begin
-          fail("record written into a full completion ring");
-        end
-      end
+      if (cpl_wr.req_valid && cpl_wr.req_ready) accept_write(cpl_wr.req_addr, cpl_wr.req_len);
       if (cpl_wr.data_valid && cpl_wr.data_ready) begin
-        wr_data_seen = 1;
-        wr_data      = cpl_wr.data;
-        if (!cpl_wr.data_last) fail("record beat without last");
-      end
-      if (cpl_wr.rsp_valid && cpl_wr.rsp_ready) begin
-        if (!cpl_wr.rsp_err) begin
-          automatic beat_t want = expected_record(int'(wr_data[48]));
-          if (wr_data != want) begin
-            fail($sformatf("record %0d is %h, expected %h", cpl_prod, wr_data, want));
-          end
-          cpl_mem[cpl_prod] = wr_data;
-          records++;
-          records_by_ring[wr_data[48]]++;
-          last_ok_cycle = cycle;
-          cpl_prod      = (cpl_prod + 1) % (1 << cpl_size);
-          if (cpl_prod == 0) cpl_phase = 1 - cpl_phase;
-        end else begin
-          last_err_cycle = cycle;
-        end
-        wr_req_seen  = 0;
-        wr_data_seen = 0;
+        wr_beats.push_back(cpl_wr.data);
+        wr_lasts.push_back(cpl_wr.data_last);
       end
 
-      cpl_wr.req_ready  <= !wr_req_seen && $urandom_range(0, 2) != 0;
-      cpl_wr.data_ready <= !wr_data_seen && $urandom_range(0, 2) != 0;
+      if (cpl_wr.rsp_valid && cpl_wr.rsp_ready) begin
+        automatic wr_write_t entry = wr_queue.pop_front();
+        for (int i = 0; i < entry.count; i++) begin
+          if (wr_lasts[entry.beat_start+i-wr_base_beat] != (i == entry.count - 1)) begin
+            fail("record write with a misplaced last beat");
+          end
+        end
+        if (!cpl_wr.rsp_err && !wr_hold) begin
+          acknowledge(entry);
+        end else if (cpl_wr.rsp_err) begin
+          last_err_cycle = cycle;
+          if (!wr_hold) begin
+            wr_hold      = 1;
+            wr_late      = 0;
+            wr_err_slot  = entry.first;
+            wr_err_count = entry.count;
+            if (land_partial) begin
+              for (int i = 0; i < entry.count / 2; i++) begin
+                cpl_mem[entry.first+i] = wr_beats[entry.beat_start+i-wr_base_beat];
+              end
+            end
+          end
+        end
+        for (int i = 0; i < entry.count; i++) begin
+          void'(wr_beats.pop_front());
+          void'(wr_lasts.pop_front());
+        end
+        wr_base_beat += entry.count;
+      end
+
+      cpl_wr.req_ready  <= wr_queue.size() < WR_OUTSTANDING && $urandom_range(0, 2) != 0;
+      cpl_wr.data_ready <= $urandom_range(0, 2) != 0;
       if (!(cpl_wr.rsp_valid && !cpl_wr.rsp_ready)) begin
         cpl_wr.rsp_valid <= 1'b0;
-        if (wr_req_seen && wr_data_seen) begin
-          if (wr_wait > 0) begin
-            wr_wait--;
+        if (wr_queue.size() != 0 &&
+            wr_beats.size() >= wr_queue[0].beat_start + wr_queue[0].count - wr_base_beat) begin
+          if (wr_queue[0].wait_cycles > 0) begin
+            wr_queue[0].wait_cycles--;
           end else begin
             automatic int resp = cpl_fail_plan.size() != 0 ? cpl_fail_plan.pop_front() : 0;
             cpl_wr.rsp_valid <= 1'b1;
             cpl_wr.rsp_err   <= resp != 0;
             cpl_wr.rsp_resp  <= 2'(resp);
-            wr_wait = 1 << 30;
+            wr_queue[0].wait_cycles = 1 << 30;
           end
         end
       end
@@ -623,7 +778,7 @@ module tb_jq
 
   // Place one descriptor and ring the doorbell, waiting for ring space
   task automatic submit(input int ring, input fields_t f, input int fetch_resp = 0,
-                        input bit doorbell = 1);
+                        input bit doorbell = 1, input int fail_beat = -1);
     desc_t             d;
     submitted_t        entry;
     logic       [31:0] cons;
@@ -645,6 +800,7 @@ module tb_jq
     end
     slot[ring][entry.index]      = d;
     slot_fail[ring][entry.index] = fetch_resp;
+    slot_fail_beat[ring][entry.index] = (fail_beat < 0) ? $urandom_range(0, 3) : fail_beat;
     submitted[ring].push_back(entry);
     tb_prod[ring] = (tb_prod[ring] + 1) % size;
     if (doorbell) reg_write(ring_reg(ring, 'h10), tb_prod[ring]);
@@ -654,9 +810,12 @@ module tb_jq
   int sw_cons;
   int sw_phase;
 
+  // Software scans by phase, but never past CPL_PROD
   task automatic service();
-    int seen = 0;
-    while (cpl_mem.exists(
+    int          seen = 0;
+    logic [31:0] prod;
+    reg_read(12'h070, prod);
+    while (sw_cons != int'(prod[15:0]) && cpl_mem.exists(
         sw_cons
     ) && int'(cpl_mem[sw_cons][255]) == sw_phase) begin
       sw_cons = (sw_cons + 1) % (1 << cpl_size);
@@ -850,9 +1009,9 @@ module tb_jq
     // completion ring consumer limits
     reg_write(12'h068, 2);
     reg_write(12'h074, 3);
-    expect_reg(12'h074, 3, "CPL_CONS at size - 1");
+    expect_reg(12'h074, 0, "CPL_CONS beyond CPL_PROD ignored");
     reg_write(12'h074, 4);
-    expect_reg(12'h074, 3, "CPL_CONS at size ignored");
+    expect_reg(12'h074, 0, "CPL_CONS at size ignored");
 
     // IRQ_STATUS and CPL_ERR hold nothing once the ring is empty again
     reg_write(12'h074, 0);
@@ -1083,34 +1242,273 @@ module tb_jq
     inject_dma_errors = 1;
   endtask
 
-  // Base write on a disabled ring while its last fetch is in flight
-  task automatic test_stale_fetch();
-    int previous;
-    configure_rings(3, 3, 4);
+  // Waits until no descriptor read of the ring is in flight
+  task automatic wait_quiet(input int ring);
+    logic [31:0] value;
+    int          polls = 0;
+    do begin
+      reg_read(ring_reg(ring, 'h0C), value);
+      polls++;
+    end while (value[16] && polls < 1000);
+    if (value[16]) fail($sformatf("ring %0d stays ACTIVE", ring));
+  endtask
+
+  // Drops the descriptors at and above CONS from the expected jobs, since
+  // the specification says that none of them was consumed
+  task automatic forget_from_cons(input int ring, output int cons);
+    logic [31:0] value;
+    int          kept;
+    reg_read(ring_reg(ring, 'h14), value);
+    cons = int'(value[15:0]);
+    if (tb_fetch[ring] != cons) begin
+      fail($sformatf("ring %0d CONS %0d after the reads, model %0d", ring, cons, tb_fetch[ring]));
+    end
+    kept = 0;
+    while (kept < submitted[ring].size() && submitted[ring][kept].index != cons) kept++;
+    while (submitted[ring].size() > kept) void'(submitted[ring].pop_back());
+  endtask
+
+  // ENABLE cleared with a full queue and reads in flight. BASE waits for
+  // ACTIVE, queued jobs complete with their old indexes, and descriptors from
+  // CONS on are never consumed.
+  task automatic test_disable_prefetched();
+    int cons;
+    int left;
+    configure_rings(5, 3, 6);
+    hold_decoder     = 1;
+    fetch_wait_extra = 300;
     enable(0, 1);
-    submit(0, legal_job(0));
-    submit(0, legal_job(0));
-    drain("stale setup");
-    fetch_wait_extra = 400;
-    previous = tb_fetch[0];
-    submit(0, legal_job(0));
-    wait (tb_fetch[0] != previous);
+    for (int n = 0; n < 28; n++) submit(0, legal_job(0), 0, n == 27);
+    wait (rd_queue.size() != 0);
     enable(0, 0);
+    expect_reg(ring_reg(0, 'h0C), 32'h0001_0000, "ACTIVE with a read in flight");
+    reg_write(12'h020, MOVED_BASE[31:0]);
+    expect_reg(12'h020, DEC_BASE[31:0], "BASE ignored while ACTIVE");
+    reg_write(12'h028, 4);
+    expect_reg(12'h028, 5, "SIZE ignored while ACTIVE");
+    expect_reg(12'h030, 28, "PROD kept while ACTIVE");
+    fetch_wait_extra = 0;
+    wait_quiet(0);
+    forget_from_cons(0, cons);
+    left = 28 - cons;
+    if (left == 0) fail("every descriptor was read, so none was left behind");
+
     reg_write(12'h020, MOVED_BASE[31:0]);
     reg_write(12'h024, 32'(MOVED_BASE[47:32]));
-    ring_base[0]     = MOVED_BASE;
-    tb_prod[0]       = 0;
-    tb_fetch[0]      = 0;
-    fetch_wait_extra = 0;
-    expect_reg(12'h00C, 1, "BUSY during the late fetch");
-    wait_cycles(600);
-    expect_reg(12'h034, 0, "CONS stays at zero after the late fetch");
+    expect_reg(12'h020, MOVED_BASE[31:0], "BASE accepted once quiet");
     expect_reg(12'h030, 0, "PROD zeroed");
-    drain("stale fetch");
+    expect_reg(12'h034, 0, "CONS zeroed");
+    ring_base[0] = MOVED_BASE;
+    tb_prod[0]   = 0;
+    tb_fetch[0]  = 0;
+    hold_decoder = 0;
+    drain("queued before the move");
+
     enable(0, 1);
-    submit(0, legal_job(0));
-    submit(0, legal_job(0));
+    for (int n = 0; n < left; n++) submit(0, legal_job(0));
     drain("moved ring");
+    $display("disable with prefetch: %0d consumed, %0d posted again", cons, left);
+  endtask
+
+  // A smaller ring after a resize, with the old ring's jobs still queued
+  task automatic test_resize_prefetched();
+    int cons;
+    configure_rings(4, 3, 6);
+    hold_decoder     = 1;
+    fetch_wait_extra = 200;
+    enable(0, 1);
+    for (int n = 0; n < 15; n++) submit(0, legal_job(0), 0, n == 14);
+    wait (rd_queue.size() != 0);
+    enable(0, 0);
+    reg_write(12'h028, 2);
+    expect_reg(12'h028, 4, "SIZE ignored while ACTIVE");
+    fetch_wait_extra = 0;
+    wait_quiet(0);
+    forget_from_cons(0, cons);
+    if (cons != 15) fail($sformatf("CONS %0d, all 15 fit in the queue and checkers", cons));
+    reg_write(12'h028, 2);
+    expect_reg(12'h028, 2, "SIZE accepted once quiet");
+    expect_reg(12'h034, 0, "CONS zeroed by SIZE");
+    ring_size[0] = 2;
+    tb_prod[0]   = 0;
+    tb_fetch[0]  = 0;
+    enable(0, 1);
+    for (int n = 0; n < 2; n++) submit(0, legal_job(0));
+    hold_decoder = 0;
+    for (int n = 0; n < 6; n++) submit(0, legal_job(0));
+    drain("resized ring");
+  endtask
+
+  // A read stops at the ring end and the next one starts at index 0
+  task automatic test_prefetch_wrap();
+    int want_first[] = '{5, 0};
+    int want_count[] = '{3, 4};
+    configure_rings(3, 3, 5);
+    enable(0, 1);
+    for (int n = 0; n < 5; n++) submit(0, legal_job(0));
+    drain("wrap setup");
+    rd_log_first[0].delete();
+    rd_log_count[0].delete();
+    for (int n = 0; n < 7; n++) submit(0, legal_job(0), 0, n == 6);
+    drain("prefetch wrap");
+    if (rd_log_first[0].size() != 2) begin
+      fail($sformatf("%0d reads across the wrap, expected 2", rd_log_first[0].size()));
+    end else begin
+      foreach (want_first[i]) begin
+        if (rd_log_first[0][i] != want_first[i] || rd_log_count[0][i] != want_count[i]) begin
+          fail($sformatf("read %0d covers %0d from %0d, expected %0d from %0d", i,
+                         rd_log_count[0][i], rd_log_first[0][i], want_count[i], want_first[i]));
+        end
+      end
+    end
+  endtask
+
+  // Producer index written in steps while reads are in flight
+  task automatic test_doorbell_burst();
+    int total = 0;
+    int widest = 0;
+    configure_rings(4, 3, 5);
+    fetch_wait_extra = 300;
+    enable(0, 1);
+    rd_log_first[0].delete();
+    rd_log_count[0].delete();
+    for (int n = 0; n < 6; n++) submit(0, legal_job(0), 0, 0);
+    reg_write(ring_reg(0, 'h10), 1);
+    wait (rd_queue.size() != 0);
+    reg_write(ring_reg(0, 'h10), 3);
+    reg_write(ring_reg(0, 'h10), 3);
+    wait_cycles(5);
+    reg_write(ring_reg(0, 'h10), 3);
+    reg_write(ring_reg(0, 'h10), 6);
+    fetch_wait_extra = 0;
+    drain("doorbell burst");
+    foreach (rd_log_count[0][i]) begin
+      total += rd_log_count[0][i];
+      if (rd_log_count[0][i] > widest) widest = rd_log_count[0][i];
+    end
+    if (total != 6) fail($sformatf("%0d descriptors read for 6 posted", total));
+    if (widest < 2) fail("no read covered more than one descriptor");
+  endtask
+
+  // Failing beats in the middle of multi-descriptor reads, with a second
+  // read of the ring in flight
+  task automatic test_fetch_err_mid();
+    int want_first[] = '{0, 8, 4, 6};
+    int want_count[] = '{8, 4, 8, 6};
+    configure_rings(4, 3, 5);
+    inject_dma_errors = 0;
+    fetch_wait_extra  = 150;
+    enable(0, 1);
+    rd_log_first[0].delete();
+    rd_log_count[0].delete();
+    for (int n = 0; n < 12; n++) begin
+      automatic int resp = (n == 3) ? 2 : (n == 5) ? 3 : 0;
+      submit(0, legal_job(0), resp, n == 11, (n == 3) ? 1 : 0);
+    end
+    drain("fetch error in a read");
+    fetch_wait_extra  = 0;
+    inject_dma_errors = 1;
+    if (rd_log_first[0].size() != want_first.size()) begin
+      fail($sformatf("%0d reads, expected %0d", rd_log_first[0].size(), want_first.size()));
+    end else begin
+      foreach (want_first[i]) begin
+        if (rd_log_first[0][i] != want_first[i] || rd_log_count[0][i] != want_count[i]) begin
+          fail($sformatf("read %0d covers %0d from %0d, expected %0d from %0d", i,
+                         rd_log_count[0][i], rd_log_first[0][i], want_count[i], want_first[i]));
+        end
+      end
+    end
+  endtask
+
+  // The completion ring fills while its first record is still in flight
+  task automatic test_cpl_full_inflight();
+    configure_rings(3, 3, 2);
+    wr_wait_extra   = 150;
+    fast_downstream = 1;
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < 12; n++) submit(n % 2, legal_job(n % 2), 0, 1);
+    wait_cycles(2500);
+    expect_reg(12'h070, 3, "CPL_PROD stops at size - 1");
+    if (cpl_mem.exists(3)) fail("the empty slot of the completion ring was written");
+    wr_wait_extra   = 0;
+    fast_downstream = 0;
+    drain("full ring in flight");
+  endtask
+
+  // A failed record write with later record writes in flight. The failed
+  // write carries several records and its first half lands in memory, as
+  // when the DMA splits it and only the second burst fails.
+  task automatic test_cpl_error_inflight();
+    logic [31:0] value;
+    configure_rings(4, 4, 5);
+    inject_dma_errors = 0;
+    reg_write(12'h084, 32'h8);
+    hold_decoder = 1;
+    hold_encoder = 1;
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < 20; n++) submit(n % 2, legal_job(n % 2), 0, n >= 18);
+    wait_cycles(600);
+    wr_max_open     = 0;
+    wr_wait_extra   = 400;
+    fast_downstream = 1;
+    land_partial    = 1;
+    cpl_fail_plan.push_back(0);
+    cpl_fail_plan.push_back(2);
+    hold_decoder = 0;
+    hold_encoder = 0;
+    wait (cpl_fail_plan.size() == 0);
+    wait (wr_queue.size() == 0);
+    wait_cycles(20);
+    land_partial = 0;
+    expect_reg(12'h090, 32'h21, "CPL_ERR valid with SLVERR");
+    expect_reg(12'h094, wr_err_slot, "CPL_ERR_INDEX at the first record of the write");
+    expect_reg(12'h070, wr_err_slot, "CPL_PROD held at the failed write");
+    if (wr_max_open < 2) fail("no second record write was in flight at the error");
+    if (wr_err_count < 2) fail("the failed write carried a single record");
+
+    // records past CPL_PROD show the current phase, but CPL_CONS stays bounded
+    service();
+    reg_write(12'h074, (wr_err_slot + 1) % 32);
+    expect_reg(12'h074, wr_err_slot, "CPL_CONS beyond CPL_PROD ignored");
+
+    wr_wait_extra = 0;
+    reg_write(12'h090, 32'h1);
+    drain("records in flight at an error");
+    fast_downstream   = 0;
+    inject_dma_errors = 1;
+    reg_write(12'h084, 0);
+    $display("record writes in flight at the error: %0d, records in the failed write: %0d",
+             wr_max_open, wr_err_count);
+  endtask
+
+  // Reset with the prefetch queues, checkers and record buffer occupied
+  task automatic test_reset_queues_full();
+    configure_rings(5, 5, 5);
+    hold_decoder  = 1;
+    wr_wait_extra = 3000;
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < 30; n++) submit(0, legal_job(0), 0, n == 29);
+    for (int n = 0; n < 30; n++) submit(1, legal_job(1), 0, n == 29);
+    wait_cycles(1500);
+    expect_reg(12'h00C, 1, "BUSY before the reset");
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    clear_model();
+    records_by_ring = '{0, 0};
+    rst_n <= 1'b1;
+    @(posedge clk);
+    test_reset_values();
+    configure_rings(3, 3, 4);
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < 10; n++) submit(n % 2, legal_job(n % 2));
+    drain("after a reset with full queues");
+    if (records_by_ring[0] != 5 || records_by_ring[1] != 5) begin
+      fail("records after the reset with full queues");
+    end
   endtask
 
   // CPL configuration is ignored while a job is held
@@ -1241,7 +1639,14 @@ module tb_jq
     test_ring_full();
     test_cpl_error();
     test_interrupts();
-    test_stale_fetch();
+    test_disable_prefetched();
+    test_resize_prefetched();
+    test_prefetch_wrap();
+    test_doorbell_burst();
+    test_fetch_err_mid();
+    test_cpl_full_inflight();
+    test_cpl_error_inflight();
+    test_reset_queues_full();
     test_cpl_lock();
     test_reset_in_traffic();
 

@@ -13,7 +13,12 @@ module tb_jq_check
 );
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
-  localparam int MAX_LATENCY = 150;
+  // The encode ring's three checkers in rotation must pass one job every
+  // 33.2 cycles (K = 504, E = 531 at 16 bits per cycle). A checker also
+  // spends a cycle taking the descriptor and a cycle handing the job over.
+  localparam int ENC_CHECKERS = 3;
+  localparam real ENCODE_JOB_CYCLES = 33.2;
+  localparam int MAX_LATENCY = int'($floor(ENC_CHECKERS * ENCODE_JOB_CYCLES)) - 2;
   localparam int RANDOM_JOBS = 4000;
   localparam int TRIPLES_PER_K = 8;
 
@@ -81,6 +86,7 @@ module tb_jq_check
   int errors = 0;
   int jobs = 0;
   int worst_latency = 0;
+  int worst_k504 = 0;
   int accepted = 0;
   int rejected[int];
 
@@ -110,9 +116,10 @@ module tb_jq_check
       @(posedge clk);
     end
     if (latency > worst_latency) worst_latency = latency;
+    if (get(d, 'h04, 8, 13) == 504 && latency > worst_k504) worst_k504 = latency;
     if (latency > MAX_LATENCY) begin
       errors++;
-      $display("ERROR: %s", $sformatf("check took %0d cycles", latency));
+      $display("ERROR: %s", $sformatf("check took %0d cycles, limit %0d", latency, MAX_LATENCY));
     end
     repeat ($urandom_range(0, 2)) @(posedge clk);
     out_ready <= 1'b1;
@@ -931,7 +938,12 @@ module tb_jq_check
       check_one("after reset", base_decode(), 0);
     end
 
-    $display("jobs %0d, accepted %0d, worst latency %0d cycles", jobs, accepted, worst_latency);
+    $display("jobs %0d, accepted %0d, worst latency %0d cycles (K = 504: %0d, limit %0d)", jobs,
+             accepted, worst_latency, worst_k504, MAX_LATENCY);
+    if (worst_k504 == 0) begin
+      errors++;
+      $display("ERROR: no job at K = 504 was timed");
+    end
     $display("qpp triples %0d, of which %0d pass", qpp_triples, qpp_pass);
     foreach (rejected[field]) $display("field %0d rejected %0d times", field, rejected[field]);
     if (errors != 0) $fatal(1, "tb_jq_check FAILED with %0d errors", errors);

@@ -46,6 +46,7 @@ int main(void) {
   printf("PTD_STATUS_BUSY %lld\n", (long long)(PTD_STATUS_BUSY));
   printf("PTD_RING_CTRL_ENABLE %lld\n", (long long)(PTD_RING_CTRL_ENABLE));
   printf("PTD_RING_CTRL_BAD_DB %lld\n", (long long)(PTD_RING_CTRL_BAD_DB));
+  printf("PTD_RING_CTRL_ACTIVE %lld\n", (long long)(PTD_RING_CTRL_ACTIVE));
   printf("PTD_IRQ_COUNT %lld\n", (long long)(PTD_IRQ_COUNT));
   printf("PTD_IRQ_TIMER %lld\n", (long long)(PTD_IRQ_TIMER));
   printf("PTD_IRQ_ERROR %lld\n", (long long)(PTD_IRQ_ERROR));

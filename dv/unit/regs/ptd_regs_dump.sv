@@ -44,6 +44,7 @@ module ptd_regs_dump;
     $display("PTD_STATUS_BUSY %0d", longint'(1 << STATUS_BUSY));
     $display("PTD_RING_CTRL_ENABLE %0d", longint'(1 << RING_CTRL_ENABLE));
     $display("PTD_RING_CTRL_BAD_DB %0d", longint'(1 << RING_CTRL_BAD_DB));
+    $display("PTD_RING_CTRL_ACTIVE %0d", longint'(1 << RING_CTRL_ACTIVE));
     $display("PTD_IRQ_COUNT %0d", longint'(1 << IRQ_COUNT));
     $display("PTD_IRQ_TIMER %0d", longint'(1 << IRQ_TIMER));
     $display("PTD_IRQ_ERROR %0d", longint'(1 << IRQ_ERROR));
