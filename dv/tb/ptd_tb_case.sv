@@ -126,6 +126,8 @@ module ptd_tb_case
   // ===========================================================================
   // Completion with recovery
   // ===========================================================================
+  localparam int unsigned CPL_WRITE_RECORDS = 8;
+
   int unsigned forced_seen = 0;
 
   // Software's answer to a failed record write: remove the cause, then clear
@@ -135,11 +137,17 @@ module ptd_tb_case
     logic            [31:0] index;
     longint unsigned        slot;
     logic            [ 1:0] resp;
+    int unsigned            last;
     u_axil.read_ok(R_CPL_ERR, error);
     if (!error[0]) return;
     u_axil.read_ok(R_CPL_ERR_INDEX, index);
+
+    // The failed write starts at INDEX and can carry up to eight records,
+    // never past the ring end
     slot = u_drv.record_address(index[15:0]);
-    resp = u_mem.mem.remove_error_ranges(1'b1, slot, slot + CPL_BYTES);
+    last = index[15:0] + CPL_WRITE_RECORDS;
+    if (last > u_drv.cpl_size()) last = u_drv.cpl_size();
+    resp = u_mem.mem.remove_error_ranges(1'b1, slot, u_drv.record_address(last));
     if (resp == RESP_OKAY && u_mem.wr_forced[WID_CPL] > forced_seen) begin
       forced_seen++;
       resp = u_mem.err_count_resp;

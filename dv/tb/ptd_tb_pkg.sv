@@ -83,6 +83,7 @@ package ptd_tb_pkg;
   // Register fields
   localparam logic [31:0] CTRL_ENABLE = 32'h0000_0001;
   localparam logic [31:0] CTRL_BAD_DB = 32'h0000_0100;
+  localparam logic [31:0] CTRL_ACTIVE = 32'h0001_0000;
   localparam logic [31:0] STATUS_BUSY = 32'h0000_0001;
   localparam logic [31:0] IRQ_COUNT = 32'h0000_0001;
   localparam logic [31:0] IRQ_TIMER = 32'h0000_0002;

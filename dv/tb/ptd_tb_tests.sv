@@ -365,7 +365,8 @@ module ptd_tb_tests
     u_drv.doorbell(1);
     u_drv.reg_write(R_DEC_PROD, 32'h7);
     u_drv.reg_write(R_ENC_PROD, 32'h5);
-    expect_reg(R_DEC_CTRL, CTRL_ENABLE | CTRL_BAD_DB, "BAD_DB with ENABLE");
+    // ACTIVE follows the descriptor reads still in flight
+    expect_field(R_DEC_CTRL, CTRL_ENABLE | CTRL_BAD_DB, ~CTRL_ACTIVE, "BAD_DB with ENABLE");
     expect_field(R_DEC_PROD, 32'h2, 32'hFFFF, "DEC_PROD kept");
     expect_field(R_ENC_PROD, 32'h1, 32'hFFFF, "ENC_PROD kept");
     u_drv.doorbell(0);
