@@ -129,8 +129,10 @@ response of each entry in flops. Its reader moves the head entry into a
 1,024-bit assembly register in five cycles and hands it to the next checker
 in rotation. The checkers are ``ptd_jq_check`` instances. Each one checks
 every field and runs the QPP test on ``ptd_jq_qpp``, a serial modular
-multiplier and a binary GCD unit, in at most 59 cycles from capture to
-result (``make test-jq`` measures the figure over the legal K). Results are
+multiplier and a binary GCD unit. The result is ready at most 54 cycles
+after the checker takes its descriptor (``make test-jq``, every legal K), and
+the test fails above 97 cycles, the limit at which three checkers still pass
+one job every 33.2 cycles. Results are
 taken in the same rotation, so jobs of one ring stay in descriptor order, and
 the checker holding the oldest job drives the ring's job port directly.
 Because each ring has its own queue, room and checkers, a job waiting for the
@@ -174,7 +176,7 @@ Step                        Rate                                        Cycles
 Descriptor reads            16 descriptors per round trip of about       15
                             245 cycles
 Reader                      four row reads and one hand-over             5
-Checks                      3 checkers, at most 59 cycles each           20
+Checks                      3 checkers, at most 56 cycles each           19
 Hand-over and record take   one per cycle                                1
 Record writes               one write per round trip in steady state     35
                             (about six records)

@@ -196,8 +196,8 @@ the same way before it was built. The faults found are listed below.
      - High
      - The check latency at K = 504 is measured and the checker count is sized
        from it, so that checkers times 33.2 cycles exceed the latency.
-     - ``make test-jq`` measures the check latency; top-level run
-       ``enc_stream_k504``.
+     - ``make test-jq`` measures the check latency and fails above 97 cycles
+       (``tb_jq_check``); top-level run ``enc_stream_k504``.
    * - R12
      - Bursts split at every 1 KiB boundary. With an encode ring at BASE =
        0x1_0080 and packed input and output buffers, every 8-descriptor read
@@ -227,7 +227,9 @@ the same way before it was built. The faults found are listed below.
      - While CPL_ERR.VALID is set, records from CPL_ERR_INDEX on can show the
        current phase, so software bounds its scan by CPL_PROD. A CPL_CONS
        write beyond CPL_PROD is specified.
-     - ``make test-jq`` runs a failing split record transfer.
+     - ``make test-jq`` (``test_cpl_error_inflight``: an eight-record write
+       fails after its first half landed, and a CPL_CONS write past CPL_PROD
+       is ignored).
    * - R15
      - Two record transfers in flight both fail, and software clears
        CPL_ERR.VALID between the two responses. One rule of the plan sets
@@ -236,7 +238,8 @@ the same way before it was built. The faults found are listed below.
      - Responses to writes issued before the retry never change CPL_ERR. The
        retry starts when VALID is clear and the last such response has
        returned.
-     - ``make test-jq`` (error on the first of three record writes in flight).
+     - ``make test-jq`` (``test_cpl_error_inflight``: the second of three
+       record writes in flight fails).
    * - R16
      - An encoder input-read error frees the job's input rows at once. At K =
        6,144 the rows are then handed to a later job and overwrite the input
@@ -263,7 +266,8 @@ the same way before it was built. The faults found are listed below.
        while the pipelined completion checks it when the record is taken.
      - Low
      - The ordering row follows the taking-time rule.
-     - ``make test-jq`` (full completion ring with records in flight).
+     - ``make test-jq`` (``test_cpl_full_inflight``: full completion ring with
+       records in flight).
    * - R20
      - After an accepted BASE write with fetch index 5, software writes PROD =
        3 and the fetch reads eight unwritten slots from index 5 of the moved
@@ -272,4 +276,5 @@ the same way before it was built. The faults found are listed below.
      - Low
      - The fetch index is set with CONS on every BASE or SIZE write and on a
        rewind. A transfer is in flight from the cycle it is decided.
-     - ``make test-jq`` (ring disable and resize with descriptors prefetched).
+     - ``make test-jq`` (``test_disable_prefetched`` and
+       ``test_resize_prefetched``).
