@@ -87,16 +87,127 @@ computed as levels from the completion ring indexes (``ptd_jq_irq``).
 4. DMA
 ======
 
-``ptd_dma`` serves five read and five write clients, each with its own AXI ID.
-Bursts are arbitrated round robin per burst and never cross 4 KiB. A read
-burst is issued only when its client's receive buffer has room for every beat
-of it, and a write burst only when all its data is buffered, so no client
-stalls another on the R or W channel. The input-LLR client has an 8 KiB
-buffer, enough for eight bursts in flight behind a 200-cycle memory. Read data
-is rotated into a packed byte stream, and write data is rotated to the target
-alignment with byte strobes. An error response ends the transfer: no new
-burst is issued for it, outstanding bursts drain, and the client receives the
-error.
+``ptd_dma`` is an AXI4 manager with 256-bit data that serves five read and
+five write clients, each with its own AXI ID. A client can present its next
+request as soon as ``req_ready`` allows, while its earlier transfers are still
+in flight, and each client can be granted a burst in every cycle. At most 8
+read and 8 write bursts are open at a time. A read burst is open from its
+grant to its last beat and a write burst from its grant to its response.
+
+4.1 Transfers and bursts
+------------------------
+
+Each client holds a transfer table. An accepted request is written into a
+free slot with its beat address, its memory and client beat counts, its start
+lane, tail and first burst length, and ``req_ready`` (registered) stays high
+while a slot is free. The alignment state of a transfer thus travels with its
+bursts as a slot number. The issue side walks the slots in request order and
+keeps the address, the beats left and the length of the next burst in
+registers. The length of the burst after a grant is computed in the grant
+cycle, so the client can request again in the next cycle, and the next slot
+is loaded in the cycle of the last grant of a transfer. A burst is split only
+where the 32-beat limit or a 4 KiB boundary requires it.
+
+The arbiter is round robin over the requesting clients and grants one burst
+per cycle while fewer than 8 bursts are open in that direction and the
+two-entry AR or AW queue has room. A read burst is requested only when its
+client's receive buffer has room for every beat of it, and a write burst only
+when all of its data is in the send buffer, so RREADY stays high and the W
+channel never waits on a client.
+
+4.2 Read clients
+----------------
+
+Every grant pushes the slot number into the client's burst tag FIFO of 8
+entries, and the last beat of the burst pops it. Data of one ID returns in
+order, so the head tag names the transfer of each arriving beat. The lookup
+stage reads the start lane and the failed flag of that slot, the beat is
+rotated, and it is stored as one row of the receive buffer. The slot number
+travels with the beat to the store stage, where each slot counts its stored
+rows, its failure and its drained bursts.
+
+The output side serves the oldest slot. It reads a row when that slot has a
+stored row it has not read, merges it with the held row, and pushes a client
+beat into a three-entry output FIFO. The start lane, byte count and flags
+travel with each read step, so the next transfer follows in the next cycle.
+The slot is freed when its last or error beat enters the output FIFO.
+
+4.3 Write clients
+-----------------
+
+A write client takes data beats in request order into its send buffer and
+counts the rows written to each slot. A burst of the slot being issued is
+requested when that slot has every row the burst needs. The AW queue entry
+and the W order entry carry the client, start lane, tail lane, extra beat and
+first and last flags of the burst, and the W path rotates and strobes the
+beats from these. A second burst tag FIFO per client maps each write response
+to its slot. The oldest slot gets its response when all of its beats have
+been taken and every issued burst has its response.
+
+4.4 Buffers and rates
+---------------------
+
+The buffers are sized for a 200-cycle memory. A read client with B beats of
+buffer keeps at most B beats in flight, so it runs at about B / 240 beats
+per cycle. The R channel carries at most 256 beats per 240 cycles in 8
+bursts. The read clients are listed below with their buffer, their transfer
+slots and the lowest rate of two 18,444-byte transfers over the five seeds of
+``make test-dma``, alone behind a fixed 200-cycle memory with full ready.
+
+==============  ======  =====  ====  ======================================
+Read client     Buffer  Slots  Rate  Need
+==============  ======  =====  ====  ======================================
+Descriptors     4 KiB   4      0.54  Four 8-descriptor reads in flight
+Input LLRs      8 KiB   4      0.98  One beat per cycle
+HARQ read       8 KiB   4      0.98  R channel shared with input LLRs
+Table           2 KiB   4      0.27  2K bytes within one decode
+Encoder input   2 KiB   8      0.27  Eight K = 504 inputs in flight
+==============  ======  =====  ====  ======================================
+
+Rates are in beats per cycle. With input LLRs and HARQ read streaming
+together, the R channel carries at least 0.97 beats per cycle. Sixteen 1 KiB
+descriptor reads take 1,058 cycles, and a stream of 63-byte encoder-input
+reads completes one transfer every 26.5 to 29.5 cycles.
+
+The write clients are listed below in the same way, with the rate at which
+each takes data. A send buffer covers the burst being filled and the burst
+being sent, because rows are freed as their W beats leave.
+
+==============  ======  =====  ====  ======================================
+Write client    Buffer  Slots  Rate  Need
+==============  ======  =====  ====  ======================================
+HARQ            2 KiB   4      1.00  Write-back at one beat per cycle
+Hard decisions  2 KiB   4      0.99  24 beats per job
+Soft output     2 KiB   4      1.00  192 beats per job
+Completion      1 KiB   8      0.88  Several record writes in flight
+Encoder output  2 KiB   8      1.00  Eight K = 504 outputs in flight
+==============  ======  =====  ====  ======================================
+
+A stream of 67-byte encoder-output writes completes one transfer every 27.6
+to 30.6 cycles with 8 in flight. Every buffer is a ``ptd_ram_1r1w``. The
+8 KiB buffers map onto eight 128x64 fakeregfile macros, 4 KiB onto four
+128x64, 2 KiB onto four 64x64 and 1 KiB onto six 32x46, 50 macros in all.
+The transfer tables and tag FIFOs are flops, about 107 bits per slot.
+
+4.5 Errors and reset
+--------------------
+
+An SLVERR or DECERR ends the transfer it hits and no other, and no further
+burst of that transfer is issued. On a read, the failing beat and the later
+beats of the transfer are dropped and their rows given back at once. The
+client receives the whole client beats that lie before the failing beat, then
+one error beat once every issued burst of the transfer has returned. Later
+transfers of the client keep running, and their data follows the error beat.
+
+On a write, the issued bursts of the failed transfer carry all their W beats,
+and beats the client still pushes for it are taken and dropped. Its rows that
+were buffered but not sent lie between the rows of its last burst and those
+of the next transfer, and rows are freed in ring order, so the issue side
+skips them only after the last response of the failed transfer has returned
+and then moves on. Later transfers keep their data and complete normally.
+
+Reset clears every slot, tag FIFO, pointer, credit count and queue.
+``req_ready`` is low in reset and high in the first cycle after it.
 
 5. Load path
 ============
@@ -108,6 +219,17 @@ before writing it, because the macros have no write mask. Repetition passes
 read, add and write whole rows. With HARQ store or combine the combined
 buffer is read back from the store and written to memory after every read of
 the job has succeeded, and the stage ends only after the last write response.
+
+A combining job reads its input LLRs and its old HARQ buffer together, and
+the two streams share the R channel. The HARQ buffer is read in two transfers
+when K0 is not 0 (from the unit that holds K0 to the end, then from the start
+up to that unit), and the second is requested as soon as the first is
+accepted. At K = 6,144 and rate 1/3 the load stage of a combining job takes
+about 2,200 cycles: 1,154 beats over R behind a 200-cycle memory, then the
+write-back of 577 beats and its last response (about 825 cycles). This is
+hidden behind the previous job's decode of about 5,070 cycles. The first job
+of a run is not hidden, so its 577 extra read beats and its write-back add
+about 1,400 cycles to a run of four jobs.
 
 ``ptd_llr_store`` holds two halves of eight banks, 72 rows of 256 bits each.
 Window w owns the banks w·8/M to (w+1)·8/M - 1, and each bank holds 24 rows

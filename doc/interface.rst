@@ -86,7 +86,24 @@ beats, and no burst crosses a 4 KiB boundary. At most 8 read and 8 write
 bursts are outstanding. ``cache`` is 0011 and ``prot`` is 000. Buffers can
 start at any byte address and have any byte length, so the first and last
 beats of a write can carry partial strobes. Bytes outside a buffer are never
-written. Reads can fetch whole beats that extend past a buffer.
+written. Reads can fetch whole beats that extend past a buffer. A buffer is
+split into bursts only where the 32-beat limit or a 4 KiB boundary requires
+it.
+
+Several transfers of one ID can be outstanding at once. Bursts of one ID are
+issued in the order of the transfers they belong to, and the bursts of one
+transfer in address order.
+
+An SLVERR or DECERR response ends the transfer it belongs to and no other. No
+further burst of that transfer is issued. Its read bursts that were already
+issued are accepted to their last beat and their data is discarded. Its write
+bursts that were already issued carry all their W beats, and the bytes of
+such a burst are written when the burst itself succeeds. Bytes that no issued
+burst covers are not written. A later read transfer of the same ID can be
+issued while bursts of the failed one are outstanding. A later write
+transfer of the same ID is issued only after every issued burst of the failed
+one has its response. Transfers of other IDs are not affected. What the
+error does to the job is given in section 12.
 
 Each client of the manager has its own ID, listed in the table below.
 Responses must return in order within one ID and can be reordered across IDs.
@@ -705,9 +722,10 @@ bits per cycle over back-to-back jobs.
 12. Errors and resources
 ========================
 
-A DMA error on any transfer of a job ends the job with DMA_ERR. Bursts already
-issued are drained, no new burst is issued for the job, its remaining stages
-are skipped, and later jobs run normally. Hard-decision and soft-output
+A DMA error on any transfer of a job ends the job with DMA_ERR. No further
+transfer is started for the job. Its transfers that have already started run
+to their end as section 2.4 describes, and their read data is discarded. Its
+remaining stages are skipped, and later jobs run normally. Hard-decision and soft-output
 buffers of such a job are undefined. A descriptor that cannot be read
 completes its ring index with FETCH_ERR. No error of a job stops the queue.
 
