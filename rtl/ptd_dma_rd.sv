@@ -46,15 +46,20 @@ module ptd_dma_rd
   localparam int unsigned AR_COUNT_W = $clog2(AR_DEPTH + 1);
   localparam int unsigned CLIENT_W = $clog2(RD_CLIENTS);
 
-  // The input-LLR client holds 8 KiB so that it streams at one beat per
-  // cycle behind a 200-cycle memory. The others hold one burst.
+  // Receive buffers in beats, sized for a 200-cycle memory: input LLRs and
+  // HARQ read each keep eight bursts in flight, descriptors four, table and
+  // encoder input two.
   function automatic int unsigned buf_beats(int unsigned client);
-    return (client == RD_INPUT) ? 8 * AXI_MAX_BEATS : AXI_MAX_BEATS;
+    case (client)
+      RD_INPUT, RD_HARQ: return 8 * AXI_MAX_BEATS;
+      RD_DESC:           return 4 * AXI_MAX_BEATS;
+      default:           return 2 * AXI_MAX_BEATS;
+    endcase
   endfunction
 
-  // Three output slots cover the buffer read latency at full rate
-  function automatic int unsigned out_depth(int unsigned client);
-    return (client == RD_INPUT || client == RD_HARQ) ? 3 : 2;
+  // Transfers in flight per client
+  function automatic int unsigned slots(int unsigned client);
+    return (client == RD_ENC_IN) ? 8 : 4;
   endfunction
 
   typedef struct packed {
@@ -72,7 +77,6 @@ module ptd_dma_rd
   logic  [RD_CLIENTS-1:0]                 grant;
   logic  [RD_CLIENTS-1:0]                 beat_valid;
   logic  [RD_CLIENTS-1:0]                 beat_keep;
-  logic  [RD_CLIENTS-1:0]                 beat_mark;
   logic  [RD_CLIENTS-1:0][BEAT_OFS_W-1:0] beat_shift;
   logic  [RD_CLIENTS-1:0]                 store_hit;
 
@@ -86,21 +90,20 @@ module ptd_dma_rd
   logic  [  CLIENT_W-1:0]                 rotate_client_q;
   beat_t                                  rotate_data_q;
   logic  [BEAT_OFS_W-1:0]                 rotate_shift_q;
-  logic                                   rotate_mark_q;
 
   logic                                   store_valid_q;
   logic  [  CLIENT_W-1:0]                 store_client_q;
   beat_t                                  store_data_q;
-  logic                                   store_mark_q;
 
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_client
     assign beat_valid[c] = in_valid_q && (in_id_q == AXI_ID_W'(c));
     assign store_hit[c]  = store_valid_q && (store_client_q == CLIENT_W'(c));
 
     ptd_dma_rd_client #(
-        .BUF_BEATS(buf_beats(c)),
-        .OUT_DEPTH(out_depth(c)),
-        .OPEN_W   (OPEN_W)
+        .BUF_BEATS (buf_beats(c)),
+        .SLOTS     (slots(c)),
+        .OUT_DEPTH (3),
+        .MAX_BURSTS(MAX_BURSTS)
     ) u_client (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -123,11 +126,9 @@ module ptd_dma_rd
         .beat_resp  (in_resp_q),
         .beat_last  (in_last_q),
         .beat_keep  (beat_keep[c]),
-        .beat_mark  (beat_mark[c]),
         .beat_shift (beat_shift[c]),
         .store_valid(store_hit[c]),
-        .store_data (store_data_q),
-        .store_mark (store_mark_q)
+        .store_data (store_data_q)
     );
   end
 
@@ -229,27 +230,25 @@ module ptd_dma_rd
   // Lookup
   // ===========================================================================
   logic                  lookup_keep;
-  logic                  lookup_mark;
   logic [BEAT_OFS_W-1:0] lookup_shift;
 
   always_comb begin
     lookup_keep  = 1'b0;
-    lookup_mark  = 1'b0;
     lookup_shift = '0;
     for (int c = 0; c < RD_CLIENTS; c++) begin
       if (beat_valid[c]) begin
         lookup_keep  = beat_keep[c];
-        lookup_mark  = beat_mark[c];
         lookup_shift = beat_shift[c];
       end
     end
   end
 
+  // Dropped beats stop here, and their clients count them on their own
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rotate_valid_q <= 1'b0;
     end else begin
-      rotate_valid_q <= (beat_valid != '0) && (lookup_keep || lookup_mark);
+      rotate_valid_q <= (beat_valid != '0) && lookup_keep;
     end
   end
 
@@ -257,7 +256,6 @@ module ptd_dma_rd
     rotate_client_q <= CLIENT_W'(in_id_q);
     rotate_data_q   <= in_data_q;
     rotate_shift_q  <= lookup_shift;
-    rotate_mark_q   <= lookup_mark;
   end
 
   // ===========================================================================
@@ -279,7 +277,6 @@ module ptd_dma_rd
   always_ff @(posedge clk) begin
     store_client_q <= rotate_client_q;
     store_data_q   <= rotate_down(rotate_data_q, rotate_shift_q);
-    store_mark_q   <= rotate_mark_q;
   end
 
 endmodule

@@ -4,8 +4,10 @@
 
 // A request moves len bytes from addr. Data returns as a packed byte stream,
 // byte i of the transfer in byte lane i mod 32 of beat i / 32. The last beat
-// carries bytes (1 to 32 valid low lanes) and last. A failed transfer ends
-// early with one beat that has last and err set and no valid bytes.
+// carries bytes (1 to 32 valid low lanes) and last. A failed transfer gives
+// the whole beats that lie before the failing memory beat, then one beat
+// with last and err set and no valid bytes. A client can present its next
+// request while earlier ones are in flight, and data returns in request order.
 interface ptd_dma_rd_if;
   import ptd_pkg::*;
 

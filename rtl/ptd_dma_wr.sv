@@ -58,19 +58,31 @@ module ptd_dma_wr
     return (client == WR_CPL) ? AXI_MAX_BEATS : 2 * AXI_MAX_BEATS;
   endfunction
 
+  // Transfers in flight per client
+  function automatic int unsigned slots(int unsigned client);
+    return (client == WR_CPL || client == WR_ENC_OUT) ? 8 : 4;
+  endfunction
+
+  // Each burst carries the alignment of its transfer
+  typedef struct packed {
+    logic [BEAT_OFS_W-1:0] shift;
+    logic [BEAT_OFS_W-1:0] end_lane;
+    logic                  extra;
+    logic                  first;
+    logic                  last;
+  } geometry_t;
+
   typedef struct packed {
     logic [CLIENT_W-1:0]  client;
     addr_t                addr;
     logic [AXI_LEN_W-1:0] len;
-    logic                 first;
-    logic                 last;
+    geometry_t            geometry;
   } aw_entry_t;
 
   typedef struct packed {
     logic [CLIENT_W-1:0]   client;
     logic [BEAT_IDX_W-1:0] end_beat;
-    logic                  first;
-    logic                  last;
+    geometry_t             geometry;
   } order_entry_t;
 
   typedef struct packed {
@@ -87,13 +99,13 @@ module ptd_dma_wr
   logic  [WR_CLIENTS-1:0][ AXI_LEN_W-1:0] issue_len;
   logic  [WR_CLIENTS-1:0]                 issue_first;
   logic  [WR_CLIENTS-1:0]                 issue_last;
+  logic  [WR_CLIENTS-1:0][BEAT_OFS_W-1:0] issue_shift;
+  logic  [WR_CLIENTS-1:0][BEAT_OFS_W-1:0] issue_end_lane;
+  logic  [WR_CLIENTS-1:0]                 issue_extra;
   logic  [WR_CLIENTS-1:0]                 grant;
   logic  [WR_CLIENTS-1:0]                 resp_valid;
   logic  [WR_CLIENTS-1:0]                 buf_re;
   beat_t [WR_CLIENTS-1:0]                 buf_rdata;
-  logic  [WR_CLIENTS-1:0][BEAT_OFS_W-1:0] shift;
-  logic  [WR_CLIENTS-1:0][BEAT_OFS_W-1:0] end_lane;
-  logic  [WR_CLIENTS-1:0]                 extra;
 
   logic                                   b_valid_q;
   logic  [  AXI_ID_W-1:0]                 b_id_q;
@@ -103,36 +115,37 @@ module ptd_dma_wr
     assign resp_valid[c] = b_valid_q && (b_id_q == AXI_ID_W'(c));
 
     ptd_dma_wr_client #(
-        .BUF_BEATS(buf_beats(c)),
-        .OPEN_W   (OPEN_W)
+        .BUF_BEATS (buf_beats(c)),
+        .SLOTS     (slots(c)),
+        .MAX_BURSTS(MAX_BURSTS)
     ) u_client (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req_valid  (req_valid[c]),
-        .req_ready  (req_ready[c]),
-        .req_addr   (req_addr[c]),
-        .req_len    (req_len[c]),
-        .data_valid (data_valid[c]),
-        .data_ready (data_ready[c]),
-        .data       (data[c]),
-        .data_last  (data_last[c]),
-        .rsp_valid  (rsp_valid[c]),
-        .rsp_ready  (rsp_ready[c]),
-        .rsp_err    (rsp_err[c]),
-        .rsp_resp   (rsp_resp[c]),
-        .issue_valid(issue_valid[c]),
-        .issue_addr (issue_addr[c]),
-        .issue_len  (issue_len[c]),
-        .issue_first(issue_first[c]),
-        .issue_last (issue_last[c]),
-        .issue_grant(grant[c]),
-        .resp_valid (resp_valid[c]),
-        .resp_code  (b_resp_q),
-        .buf_re     (buf_re[c]),
-        .buf_rdata  (buf_rdata[c]),
-        .shift      (shift[c]),
-        .end_lane   (end_lane[c]),
-        .extra      (extra[c])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .req_valid     (req_valid[c]),
+        .req_ready     (req_ready[c]),
+        .req_addr      (req_addr[c]),
+        .req_len       (req_len[c]),
+        .data_valid    (data_valid[c]),
+        .data_ready    (data_ready[c]),
+        .data          (data[c]),
+        .data_last     (data_last[c]),
+        .rsp_valid     (rsp_valid[c]),
+        .rsp_ready     (rsp_ready[c]),
+        .rsp_err       (rsp_err[c]),
+        .rsp_resp      (rsp_resp[c]),
+        .issue_valid   (issue_valid[c]),
+        .issue_addr    (issue_addr[c]),
+        .issue_len     (issue_len[c]),
+        .issue_first   (issue_first[c]),
+        .issue_last    (issue_last[c]),
+        .issue_shift   (issue_shift[c]),
+        .issue_end_lane(issue_end_lane[c]),
+        .issue_extra   (issue_extra[c]),
+        .issue_grant   (grant[c]),
+        .resp_valid    (resp_valid[c]),
+        .resp_code     (b_resp_q),
+        .buf_re        (buf_re[c]),
+        .buf_rdata     (buf_rdata[c])
     );
   end
 
@@ -165,8 +178,13 @@ module ptd_dma_wr
             client: CLIENT_W'(c),
             addr: issue_addr[c],
             len: issue_len[c],
-            first: issue_first[c],
-            last: issue_last[c]
+            geometry: '{
+                shift: issue_shift[c],
+                end_lane: issue_end_lane[c],
+                extra: issue_extra[c],
+                first: issue_first[c],
+                last: issue_last[c]
+            }
         };
       end
     end
@@ -224,8 +242,7 @@ module ptd_dma_wr
   assign order_push_data = '{
           client: aw_head.client,
           end_beat: BEAT_IDX_W'(aw_head.len),
-          first: aw_head.first,
-          last: aw_head.last
+          geometry: aw_head.geometry
       };
 
   ptd_dma_fifo #(
@@ -288,12 +305,12 @@ module ptd_dma_wr
                    + (W_SLOT_W + 1)'(rotate_valid_q) + (W_SLOT_W + 1)'(merge_valid_q);
   assign send = !order_empty && (w_pending < (W_SLOT_W + 1)'(W_DEPTH));
   assign send_end = (beat_q == order_head.end_beat);
-  assign send_first = order_head.first && (beat_q == '0);
-  assign send_last = order_head.last && send_end;
+  assign send_first = order_head.geometry.first && (beat_q == '0);
+  assign send_last = order_head.geometry.last && send_end;
   assign order_pop = send && send_end;
 
   // The extra final beat of an unaligned transfer comes from the held beat
-  assign send_read = !(send_last && extra[order_head.client]);
+  assign send_read = !(send_last && order_head.geometry.extra);
 
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_buf_re
     assign buf_re[c] = send && send_read && (order_head.client == CLIENT_W'(c));
@@ -321,8 +338,8 @@ module ptd_dma_wr
     fetch_first_q    <= send_first;
     fetch_last_q     <= send_last;
     fetch_end_q      <= send_end;
-    fetch_shift_q    <= shift[order_head.client];
-    fetch_end_lane_q <= end_lane[order_head.client];
+    fetch_shift_q    <= order_head.geometry.shift;
+    fetch_end_lane_q <= order_head.geometry.end_lane;
   end
 
   // ===========================================================================

@@ -5,8 +5,9 @@
 module ptd_dma_wr_client
   import ptd_pkg::*;
 #(
-    parameter int unsigned BUF_BEATS = 64,
-    parameter int unsigned OPEN_W    = 4
+    parameter int unsigned BUF_BEATS  = 64,
+    parameter int unsigned SLOTS      = 4,
+    parameter int unsigned MAX_BURSTS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,12 +18,12 @@ module ptd_dma_wr_client
     input  addr_t    req_addr,
     input  dma_len_t req_len,
 
-    // Client data, taken once the request is accepted and up to data_last
-    // even after a failure
+    // Client data, taken in request order once the request is accepted and
+    // up to data_last even after a failure
     input  logic  data_valid,
     output logic  data_ready,
     input  beat_t data,
-    // The beat count ends the transfer, and the bound checker compares
+    // The beat count ends each transfer, and the bound checker compares
     // data_last against it.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic  data_last,
@@ -34,137 +35,191 @@ module ptd_dma_wr_client
     output logic       rsp_err,
     output logic [1:0] rsp_resp,
 
-    // Burst request to the arbiter
-    output logic                  issue_valid,
-    output addr_t                 issue_addr,
-    output logic  [AXI_LEN_W-1:0] issue_len,
-    output logic                  issue_first,
-    output logic                  issue_last,
-    input  logic                  issue_grant,
+    // Burst request to the arbiter, with the geometry of its transfer
+    output logic                   issue_valid,
+    output addr_t                  issue_addr,
+    output logic  [ AXI_LEN_W-1:0] issue_len,
+    output logic                   issue_first,
+    output logic                   issue_last,
+    output logic  [BEAT_OFS_W-1:0] issue_shift,
+    output logic  [BEAT_OFS_W-1:0] issue_end_lane,
+    output logic                   issue_extra,
+    input  logic                   issue_grant,
 
     // Write response of one of this client's bursts
     input logic       resp_valid,
     input logic [1:0] resp_code,
 
-    // Buffer read port and transfer geometry for the W engine
-    input  logic                   buf_re,
-    output beat_t                  buf_rdata,
-    output logic  [BEAT_OFS_W-1:0] shift,
-    output logic  [BEAT_OFS_W-1:0] end_lane,
-    output logic                   extra
+    // Buffer read port for the W engine
+    input  logic  buf_re,
+    output beat_t buf_rdata
 );
 
   localparam int unsigned BEAT_ADDR_W = ADDR_W - BEAT_OFS_W;
   localparam int unsigned XFER_W = DMA_LEN_W - BEAT_OFS_W + 1;
   localparam int unsigned SPAN_W = DMA_LEN_W + 1;
   localparam int unsigned BURST_W = $clog2(AXI_MAX_BEATS + 1);
-  localparam int unsigned BLOCK_W = $clog2(AXI_MAX_BEATS);
+  localparam int unsigned PAGE_W = $clog2(4096 / BEAT_BYTES);
   localparam int unsigned FILL_W = $clog2(BUF_BEATS + 1);
-  localparam int unsigned AVAIL_W = $clog2(BUF_BEATS + 2);
   localparam int unsigned PTR_W = $clog2(BUF_BEATS);
-  localparam logic [PTR_W-1:0] LAST_ROW = PTR_W'(BUF_BEATS - 1);
+  localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned USED_W = $clog2(SLOTS + 1);
+  localparam int unsigned OPEN_W = $clog2(MAX_BURSTS + 1);
 
   typedef logic [XFER_W-1:0] xfer_beats_t;
+  typedef logic [SLOT_W-1:0] slot_t;
 
   // ===========================================================================
-  // Transfer set-up
+  // Transfer table
   // ===========================================================================
-  logic                         accept;
-  logic                         take;
-  logic                         finish;
-  logic                         rsp_done;
-  logic                         busy_q;
-  logic                         req_ready_q;
+  // A slot is written at accept and freed by the client's response handshake.
+  logic                          accept;
+  logic                          rsp_done;
+  logic                          req_ready_q;
+  logic        [     USED_W-1:0] used_q;
+  logic        [     USED_W-1:0] used_next;
+  slot_t                         alloc_ptr_q;
 
-  logic        [BEAT_OFS_W-1:0] start_lane;
-  xfer_beats_t                  mem_beats;
-  xfer_beats_t                  in_beats;
+  logic        [ BEAT_OFS_W-1:0] start_lane;
+  xfer_beats_t                   mem_beats;
+  xfer_beats_t                   in_beats;
+
+  logic        [BEAT_ADDR_W-1:0] slot_beat_addr[SLOTS];
+  xfer_beats_t                   slot_mem_beats[SLOTS];
+  xfer_beats_t                   slot_in_beats [SLOTS];
+  logic        [    BURST_W-1:0] slot_first    [SLOTS];
+  logic        [ BEAT_OFS_W-1:0] slot_shift    [SLOTS];
+  logic        [ BEAT_OFS_W-1:0] slot_end_lane [SLOTS];
+  logic                          slot_extra    [SLOTS];
 
   assign accept = req_valid && req_ready_q;
-  assign take = data_valid && data_ready;
   assign rsp_done = rsp_valid && rsp_ready;
   assign start_lane = req_addr[BEAT_OFS_W-1:0];
   assign mem_beats = XFER_W'((SPAN_W'(req_len) + SPAN_W'(start_lane) + SPAN_W'(BEAT_BYTES - 1))
                              >> BEAT_OFS_W);
   assign in_beats = XFER_W'((SPAN_W'(req_len) + SPAN_W'(BEAT_BYTES - 1)) >> BEAT_OFS_W);
 
-  logic [BEAT_OFS_W-1:0] shift_q;
-  logic [BEAT_OFS_W-1:0] end_lane_q;
-  logic                  extra_q;
+  // Bursts are split only at 32 beats and at 4 KiB boundaries
+  function automatic logic [BURST_W-1:0] burst_length(xfer_beats_t beats,
+                                                      logic [PAGE_W-1:0] page_beat);
+    logic [PAGE_W:0] page_room;
+    page_room = (PAGE_W + 1)'(1 << PAGE_W) - (PAGE_W + 1)'(page_beat);
+    if (beats <= XFER_W'(AXI_MAX_BEATS) && beats <= XFER_W'(page_room)) begin
+      return BURST_W'(beats);
+    end else if (page_room < (PAGE_W + 1)'(AXI_MAX_BEATS)) begin
+      return BURST_W'(page_room);
+    end
+    return BURST_W'(AXI_MAX_BEATS);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      slot_beat_addr[alloc_ptr_q] <= req_addr[ADDR_W-1:BEAT_OFS_W];
+      slot_mem_beats[alloc_ptr_q] <= mem_beats;
+      slot_in_beats[alloc_ptr_q]  <= in_beats;
+      slot_first[alloc_ptr_q]     <= burst_length(mem_beats, req_addr[BEAT_OFS_W+:PAGE_W]);
+      slot_shift[alloc_ptr_q]     <= start_lane;
+      slot_end_lane[alloc_ptr_q]  <= start_lane + req_len[BEAT_OFS_W-1:0] - 1'b1;
+      slot_extra[alloc_ptr_q]     <= (mem_beats != in_beats);
+    end
+  end
+
+  assign used_next = used_q + USED_W'(accept) - USED_W'(rsp_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_q      <= 1'b0;
+      used_q      <= '0;
+      alloc_ptr_q <= '0;
       req_ready_q <= 1'b0;
-      shift_q     <= '0;
-      end_lane_q  <= '0;
-      extra_q     <= 1'b0;
     end else begin
-      busy_q      <= accept || (busy_q && !rsp_done);
-      req_ready_q <= !(accept || (busy_q && !rsp_done));
+      used_q      <= used_next;
+      req_ready_q <= (used_next < USED_W'(SLOTS));
       if (accept) begin
-        shift_q    <= start_lane;
-        end_lane_q <= start_lane + req_len[BEAT_OFS_W-1:0] - 1'b1;
-        extra_q    <= (mem_beats != in_beats);
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
     end
   end
 
   assign req_ready = req_ready_q;
-  assign shift     = shift_q;
-  assign end_lane  = end_lane_q;
-  assign extra     = extra_q;
+
+  // ===========================================================================
+  // Per-slot status
+  // ===========================================================================
+  logic        [ SLOTS-1:0] slot_failed_q;
+  logic        [ SLOTS-1:0] slot_taken_q;
+  logic        [ SLOTS-1:0] slot_issued_q;
+  logic        [       1:0] slot_resp_q    [SLOTS];
+  xfer_beats_t              slot_rows_q    [SLOTS];
+  logic        [OPEN_W-1:0] slot_open_q    [SLOTS];
 
   // ===========================================================================
   // Client data intake
   // ===========================================================================
-  xfer_beats_t              in_left_q;
-  logic                     in_done_q;
-  logic                     in_valid_q;
-  logic                     in_last_q;
-  beat_t                    in_data_q;
+  // Beats go to the oldest slot whose data is not complete. A slot that has
+  // failed still takes its beats and drops them.
+  logic                     take;
+  logic                     take_end;
+  slot_t                    in_slot_q;
+  xfer_beats_t              in_count_q;
+  logic        [USED_W-1:0] in_open_q;
+  logic        [USED_W-1:0] in_open_next;
+  slot_t                    in_slot_next;
+  logic                     in_failed_next;
   logic                     data_ready_q;
-  logic                     err_q;
+
+  logic                     wr_valid_q;
+  slot_t                    wr_slot_q;
+  beat_t                    wr_data_q;
   logic                     buf_we;
+  logic                     skip;
+  xfer_beats_t              skip_rows;
   logic        [FILL_W-1:0] fill_q;
   logic        [FILL_W-1:0] fill_next;
-  logic                     in_done_next;
-  logic                     err_next;
-  logic                     busy_next;
+  logic        [ PTR_W-1:0] wr_ptr_q;
+  logic        [ PTR_W-1:0] rd_ptr_q;
+  slot_t                    resp_slot;
 
-  // Beats of a failed transfer never reach the buffer
-  assign buf_we       = in_valid_q && !err_q;
-  assign fill_next    = finish && err_q ? '0 : fill_q + FILL_W'(buf_we) - FILL_W'(buf_re);
-  assign in_done_next = !accept && (in_done_q || (take && (in_left_q == XFER_W'(1))));
-  assign err_next     = !accept && (err_q || (resp_valid && resp_code[1]));
-  assign busy_next    = accept || (busy_q && !rsp_done);
+  assign take = data_valid && data_ready;
+  assign take_end = take && (in_count_q + 1'b1 == slot_in_beats[in_slot_q]);
+  assign in_open_next = in_open_q + USED_W'(accept) - USED_W'(take_end);
+  assign in_slot_next = in_slot_q + slot_t'(take_end);
+
+  // The next slot to take data may fail in this cycle. A slot accepted in
+  // this cycle still shows the failure of its previous transfer.
+  assign in_failed_next = !(accept && alloc_ptr_q == in_slot_next)
+                       && (slot_failed_q[in_slot_next]
+                           || (resp_valid && resp_code[1] && resp_slot == in_slot_next));
+
+  assign buf_we = wr_valid_q && !slot_failed_q[wr_slot_q];
+  assign fill_next = fill_q + FILL_W'(buf_we) - FILL_W'(buf_re) - (skip ? FILL_W'(skip_rows) : '0);
 
   // Ready is registered and exact, so the last free row can be filled
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      in_slot_q    <= '0;
+      in_count_q   <= '0;
+      in_open_q    <= '0;
       data_ready_q <= 1'b0;
-      in_left_q    <= '0;
-      in_done_q    <= 1'b0;
-      in_valid_q   <= 1'b0;
-      in_last_q    <= 1'b0;
+      wr_valid_q   <= 1'b0;
     end else begin
-      data_ready_q <= busy_next && !in_done_next
-                   && (err_next || ({1'b0, fill_next} + (FILL_W + 1)'(take))
-                                   < (FILL_W + 1)'(BUF_BEATS));
-      in_done_q <= in_done_next;
-      in_valid_q <= take;
-      in_last_q <= take && (in_left_q == XFER_W'(1));
-      if (accept) begin
-        in_left_q <= in_beats;
+      in_open_q <= in_open_next;
+      data_ready_q <= (in_open_next != '0)
+                   && (in_failed_next || ({1'b0, fill_next} + (FILL_W + 1)'(take))
+                                          < (FILL_W + 1)'(BUF_BEATS));
+      wr_valid_q <= take;
+      if (take_end) begin
+        in_slot_q  <= in_slot_next;
+        in_count_q <= '0;
       end else if (take) begin
-        in_left_q <= in_left_q - 1'b1;
+        in_count_q <= in_count_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      in_data_q <= data;
+      wr_slot_q <= in_slot_q;
+      wr_data_q <= data;
     end
   end
 
@@ -173,10 +228,6 @@ module ptd_dma_wr_client
   // ===========================================================================
   // Send buffer
   // ===========================================================================
-  logic [PTR_W-1:0] wr_ptr_q;
-  logic [PTR_W-1:0] rd_ptr_q;
-
-  // A failed transfer leaves unsent rows behind, and they are dropped at once
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
@@ -184,12 +235,12 @@ module ptd_dma_wr_client
       fill_q   <= '0;
     end else begin
       if (buf_we) begin
-        wr_ptr_q <= (wr_ptr_q == LAST_ROW) ? '0 : wr_ptr_q + 1'b1;
+        wr_ptr_q <= wr_ptr_q + 1'b1;
       end
-      if (finish && err_q) begin
-        rd_ptr_q <= wr_ptr_q;
+      if (skip) begin
+        rd_ptr_q <= rd_ptr_q + PTR_W'(skip_rows);
       end else if (buf_re) begin
-        rd_ptr_q <= (rd_ptr_q == LAST_ROW) ? '0 : rd_ptr_q + 1'b1;
+        rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       fill_q <= fill_next;
     end
@@ -202,7 +253,7 @@ module ptd_dma_wr_client
       .clk  (clk),
       .we   (buf_we),
       .waddr(wr_ptr_q),
-      .wdata(in_data_q),
+      .wdata(wr_data_q),
       .re   (buf_re),
       .raddr(rd_ptr_q),
       .rdata(buf_rdata)
@@ -211,108 +262,176 @@ module ptd_dma_wr_client
   // ===========================================================================
   // Burst issue
   // ===========================================================================
+  logic                          iss_valid_q;
+  slot_t                         iss_slot_q;
+  slot_t                         load_ptr_q;
+  logic        [     USED_W-1:0] to_load_q;
   logic        [BEAT_ADDR_W-1:0] next_beat_q;
   xfer_beats_t                   beats_left_q;
+  xfer_beats_t                   beats_sent_q;
   logic        [    BURST_W-1:0] burst_q;
-  logic                          more_q;
   logic                          last_q;
-  logic                          fresh_q;
-  logic                          started_q;
-  logic        [    AVAIL_W-1:0] avail_q;
-  logic        [    AVAIL_W-1:0] avail_add;
 
-  logic        [    BURST_W-1:0] block_room;
+  logic                          iss_failed;
+  logic                          iss_end;
+  logic                          load;
+  xfer_beats_t                   beats_rest;
   logic        [    BURST_W-1:0] burst_next;
-
-  assign block_room = BURST_W'(AXI_MAX_BEATS) - BURST_W'(next_beat_q[BLOCK_W-1:0]);
-  assign burst_next = (beats_left_q < XFER_W'(block_room)) ? BURST_W'(beats_left_q) : block_room;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fresh_q <= 1'b0;
-      more_q  <= 1'b0;
-      last_q  <= 1'b0;
-      burst_q <= '0;
-    end else begin
-      fresh_q <= !(accept || issue_grant);
-      more_q  <= (beats_left_q != '0);
-      last_q  <= (beats_left_q == XFER_W'(burst_next));
-      burst_q <= burst_next;
-    end
-  end
+  xfer_beats_t                   iss_rows;
+  xfer_beats_t                   avail;
 
   // Memory beat m is ready once client beat m is buffered, and the extra
-  // final memory beat is ready together with the last client beat.
-  assign avail_add   = buf_we ? AVAIL_W'(1) + AVAIL_W'(in_last_q && extra_q) : '0;
+  // final memory beat once the last client beat is.
+  assign iss_rows = slot_rows_q[iss_slot_q];
+  assign avail      = iss_rows + xfer_beats_t'(slot_extra[iss_slot_q]
+                   && (iss_rows == slot_in_beats[iss_slot_q]));
+  assign iss_failed = slot_failed_q[iss_slot_q];
+  assign beats_rest = beats_left_q - XFER_W'(burst_q);
+  assign burst_next = burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
+
+  // A failed transfer issues no further burst. Its buffered rows sit between
+  // its sent rows and those of the next transfer, and rows are freed in ring
+  // order, so they are skipped only after its last response.
+  assign skip = iss_valid_q && iss_failed && slot_taken_q[iss_slot_q]
+             && (slot_open_q[iss_slot_q] == '0);
+  assign skip_rows = iss_rows - beats_sent_q;
 
   // A burst is requested only when all of its data is buffered
-  assign issue_valid = busy_q && fresh_q && more_q && !err_q && (avail_q >= AVAIL_W'(burst_q));
-  assign issue_addr  = {next_beat_q, {BEAT_OFS_W{1'b0}}};
-  assign issue_len   = AXI_LEN_W'(burst_q - 1'b1);
-  assign issue_first = !started_q;
-  assign issue_last  = last_q;
+  assign issue_valid = iss_valid_q && !iss_failed && (avail >= beats_sent_q + XFER_W'(burst_q));
+  assign issue_addr = {next_beat_q, {BEAT_OFS_W{1'b0}}};
+  assign issue_len = AXI_LEN_W'(burst_q - 1'b1);
+  assign issue_first = (beats_sent_q == '0);
+  assign issue_last = last_q;
+  assign issue_shift = slot_shift[iss_slot_q];
+  assign issue_end_lane = slot_end_lane[iss_slot_q];
+  assign issue_extra = slot_extra[iss_slot_q];
 
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      next_beat_q <= req_addr[ADDR_W-1:BEAT_OFS_W];
-    end else if (issue_grant) begin
-      next_beat_q <= {next_beat_q[BEAT_ADDR_W-1:BLOCK_W] + 1'b1, {BLOCK_W{1'b0}}};
-    end
-  end
+  assign iss_end = (issue_grant && last_q) || skip;
+  assign load = (to_load_q != '0) && (!iss_valid_q || iss_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beats_left_q <= '0;
-      started_q    <= 1'b0;
-      avail_q      <= '0;
-    end else if (accept) begin
-      beats_left_q <= mem_beats;
-      started_q    <= 1'b0;
-      avail_q      <= '0;
+      iss_valid_q <= 1'b0;
+      iss_slot_q  <= '0;
+      load_ptr_q  <= '0;
+      to_load_q   <= '0;
     end else begin
-      if (issue_grant) begin
-        beats_left_q <= beats_left_q - XFER_W'(burst_q);
-        started_q    <= 1'b1;
+      to_load_q <= to_load_q + USED_W'(accept) - USED_W'(load);
+      if (load) begin
+        iss_valid_q <= 1'b1;
+        iss_slot_q  <= load_ptr_q;
+        load_ptr_q  <= load_ptr_q + 1'b1;
+      end else if (iss_end) begin
+        iss_valid_q <= 1'b0;
       end
-      avail_q <= avail_q + avail_add - (issue_grant ? AVAIL_W'(burst_q) : '0);
+    end
+  end
+
+  // The next burst length is ready in the cycle after a grant
+  always_ff @(posedge clk) begin
+    if (load) begin
+      next_beat_q  <= slot_beat_addr[load_ptr_q];
+      beats_left_q <= slot_mem_beats[load_ptr_q];
+      beats_sent_q <= '0;
+      burst_q      <= slot_first[load_ptr_q];
+      last_q       <= (slot_mem_beats[load_ptr_q] == XFER_W'(slot_first[load_ptr_q]));
+    end else if (issue_grant) begin
+      next_beat_q  <= next_beat_q + BEAT_ADDR_W'(burst_q);
+      beats_left_q <= beats_rest;
+      beats_sent_q <= beats_sent_q + XFER_W'(burst_q);
+      burst_q      <= burst_next;
+      last_q       <= (beats_rest == XFER_W'(burst_next));
     end
   end
 
   // ===========================================================================
-  // Responses
+  // Burst tags and responses
   // ===========================================================================
-  logic [OPEN_W-1:0] open_q;
-  logic [       1:0] err_resp_q;
-  logic              rsp_valid_q;
-  logic              rsp_err_q;
-  logic [       1:0] rsp_resp_q;
+  // Write responses of one ID return in order, so the oldest open burst owns
+  // each response.
+  logic               tag_empty;
+  // Occupancy is bounded by the open-burst limit and checked on the FIFO
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [OPEN_W-1:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t              rsp_ptr_q;
+  logic               rsp_valid_q;
+  logic               rsp_err_q;
+  logic  [       1:0] rsp_resp_q;
+  logic               finish;
 
-  // Finish when every beat is in and every issued burst has its response
-  assign finish = busy_q && !rsp_valid_q && in_done_q && !in_valid_q && (open_q == '0)
-               && (err_q || (beats_left_q == '0));
+  ptd_dma_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(MAX_BURSTS)
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (issue_grant),
+      .push_data(iss_slot_q),
+      .pop      (resp_valid),
+      .head     (resp_slot),
+      .empty    (tag_empty),
+      .count    (tag_count)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q      <= '0;
-      err_q       <= 1'b0;
-      err_resp_q  <= RESP_OKAY;
+      slot_failed_q <= '0;
+      slot_taken_q  <= '0;
+      slot_issued_q <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_resp_q[s] <= RESP_OKAY;
+        slot_rows_q[s] <= '0;
+        slot_open_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (accept && alloc_ptr_q == slot_t'(s)) begin
+          slot_failed_q[s] <= 1'b0;
+          slot_taken_q[s]  <= 1'b0;
+          slot_issued_q[s] <= 1'b0;
+          slot_resp_q[s]   <= RESP_OKAY;
+          slot_rows_q[s]   <= '0;
+        end else begin
+          if (resp_valid && resp_code[1] && !slot_failed_q[s] && resp_slot == slot_t'(s)) begin
+            slot_failed_q[s] <= 1'b1;
+            slot_resp_q[s]   <= resp_code;
+          end
+          if (take_end && in_slot_q == slot_t'(s)) begin
+            slot_taken_q[s] <= 1'b1;
+          end
+          if (iss_valid_q && iss_end && iss_slot_q == slot_t'(s)) begin
+            slot_issued_q[s] <= 1'b1;
+          end
+          if (buf_we && wr_slot_q == slot_t'(s)) begin
+            slot_rows_q[s] <= slot_rows_q[s] + 1'b1;
+          end
+        end
+        slot_open_q[s] <= slot_open_q[s]
+            + OPEN_W'(issue_grant && iss_slot_q == slot_t'(s))
+            - OPEN_W'(resp_valid && resp_slot == slot_t'(s));
+      end
+    end
+  end
+
+  // The oldest slot answers once its data is in and every burst is back
+  assign finish = (used_q != '0) && !rsp_valid_q && slot_taken_q[rsp_ptr_q]
+               && slot_issued_q[rsp_ptr_q] && (slot_open_q[rsp_ptr_q] == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_ptr_q   <= '0;
       rsp_valid_q <= 1'b0;
       rsp_err_q   <= 1'b0;
       rsp_resp_q  <= RESP_OKAY;
     end else begin
-      open_q <= open_q + OPEN_W'(issue_grant) - OPEN_W'(resp_valid);
-      err_q  <= err_next;
-      if (accept) begin
-        err_resp_q <= RESP_OKAY;
-      end else if (resp_valid && resp_code[1] && !err_q) begin
-        err_resp_q <= resp_code;
-      end
       if (finish) begin
         rsp_valid_q <= 1'b1;
-        rsp_err_q   <= err_q;
-        rsp_resp_q  <= err_resp_q;
+        rsp_err_q   <= slot_failed_q[rsp_ptr_q];
+        rsp_resp_q  <= slot_resp_q[rsp_ptr_q];
       end else if (rsp_done) begin
         rsp_valid_q <= 1'b0;
+        rsp_ptr_q   <= rsp_ptr_q + 1'b1;
       end
     end
   end

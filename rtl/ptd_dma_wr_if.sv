@@ -3,9 +3,10 @@
 // =============================================================================
 
 // A request moves len bytes to addr. Data is a packed byte stream laid out as
-// on the read port, last beat flagged. One response follows after every write
-// response of the transfer has returned; err is set when any was SLVERR or
-// DECERR, and resp holds the first such code.
+// on the read port, last beat flagged, and transfers send their data in
+// request order. One response per transfer follows, in request order, after
+// every write response of the transfer has returned. err is set when any was
+// SLVERR or DECERR, and resp holds the first such code.
 interface ptd_dma_wr_if;
   import ptd_pkg::*;
 

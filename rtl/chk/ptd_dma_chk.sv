@@ -75,6 +75,11 @@ module ptd_dma_chk
 
   localparam int unsigned BYTES_W = DMA_LEN_W + 1;
   localparam int unsigned BEATS_W = DMA_LEN_W - BEAT_OFS_W + 1;
+  // A read slot is freed when its last beat enters the output FIFO, so a
+  // client can hold a few more transfers than the DMA has slots.
+  localparam int unsigned MAX_XFERS = 16;
+  localparam int unsigned XFER_IDX_W = $clog2(MAX_XFERS);
+  localparam int unsigned XFER_W = XFER_IDX_W + 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -157,26 +162,43 @@ module ptd_dma_chk
   // ===========================================================================
   // Read clients
   // ===========================================================================
+  // Each client may hold up to MAX_XFERS transfers. The checker keeps their
+  // lengths in request order and follows the oldest one.
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd
     logic               req_hs;
     logic               data_hs;
-    logic               busy_q;
-    logic [BYTES_W-1:0] left_q;
+    logic [BYTES_W-1:0] len_q   [MAX_XFERS];
+    logic [ XFER_W-1:0] head_q;
+    logic [ XFER_W-1:0] tail_q;
+    logic [ XFER_W-1:0] count;
+    logic [BYTES_W-1:0] taken_q;
+    logic [BYTES_W-1:0] left;
 
     assign req_hs  = rd_req_valid[c] && rd_req_ready[c];
     assign data_hs = rd_data_valid[c] && rd_data_ready[c];
+    assign count   = tail_q - head_q;
+    assign left    = len_q[head_q[XFER_IDX_W-1:0]] - taken_q;
+
+    always_ff @(posedge clk) begin
+      if (req_hs) begin
+        len_q[tail_q[XFER_IDX_W-1:0]] <= BYTES_W'(rd_req_len[c]);
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        busy_q <= 1'b0;
-        left_q <= '0;
-      end else if (req_hs) begin
-        busy_q <= 1'b1;
-        left_q <= BYTES_W'(rd_req_len[c]);
-      end else if (data_hs) begin
-        left_q <= left_q - BYTES_W'(rd_data_bytes[c]);
-        if (rd_data_last[c]) begin
-          busy_q <= 1'b0;
+        head_q  <= '0;
+        tail_q  <= '0;
+        taken_q <= '0;
+      end else begin
+        if (req_hs) begin
+          tail_q <= tail_q + 1'b1;
+        end
+        if (data_hs && rd_data_last[c]) begin
+          head_q  <= head_q + 1'b1;
+          taken_q <= '0;
+        end else if (data_hs) begin
+          taken_q <= taken_q + BYTES_W'(rd_data_bytes[c]);
         end
       end
     end
@@ -193,9 +215,9 @@ module ptd_dma_chk
     assert property (rd_req_valid[c] |-> rd_req_len[c] != '0)
     else $error("FAIL: read client %0d requested zero bytes", c);
 
-    one_transfer :
-    assert property (req_hs |-> !busy_q)
-    else $error("FAIL: read client %0d accepted a second transfer", c);
+    xfer_limit :
+    assert property (req_hs |-> count < XFER_W'(MAX_XFERS))
+    else $error("FAIL: read client %0d accepted more than %0d transfers", c, MAX_XFERS);
 
     data_hold :
     assert property (rd_data_valid[c] && !rd_data_ready[c] |=> rd_data_valid[c] && $stable(
@@ -204,7 +226,7 @@ module ptd_dma_chk
     else $error("FAIL: read client %0d data changed before its handshake", c);
 
     data_in_transfer :
-    assert property (rd_data_valid[c] |-> busy_q)
+    assert property (rd_data_valid[c] |-> count != '0)
     else $error("FAIL: read client %0d data outside a transfer", c);
 
     error_beat :
@@ -214,40 +236,58 @@ module ptd_dma_chk
 
     data_beat :
     assert property (rd_data_valid[c] && !rd_data_err[c] |-> rd_data_resp[c] == RESP_OKAY
-        && rd_data_bytes[c] != '0 && BYTES_W'(rd_data_bytes[c]) <= left_q
-        && rd_data_last[c] == (BYTES_W'(rd_data_bytes[c]) == left_q)
+        && rd_data_bytes[c] != '0 && BYTES_W'(rd_data_bytes[c]) <= left
+        && rd_data_last[c] == (BYTES_W'(rd_data_bytes[c]) == left)
         && (rd_data_last[c] || rd_data_bytes[c] == (BEAT_OFS_W + 1)'(BEAT_BYTES)))
-    else
-      $error("FAIL: read client %0d beat of %0d bytes with %0d left", c, rd_data_bytes[c], left_q);
+    else $error("FAIL: read client %0d beat of %0d bytes with %0d left", c, rd_data_bytes[c], left);
   end
 
   // ===========================================================================
   // Write clients
   // ===========================================================================
+  // Data follows the transfers in request order, and one response follows
+  // each transfer whose data is complete, in the same order.
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr
     logic               req_hs;
     logic               data_hs;
     logic               rsp_hs;
-    logic               busy_q;
-    logic [BEATS_W-1:0] left_q;
+    logic [BEATS_W-1:0] beats_q    [MAX_XFERS];
+    logic [ XFER_W-1:0] tail_q;
+    logic [ XFER_W-1:0] data_ptr_q;
+    logic [ XFER_W-1:0] rsp_ptr_q;
+    logic [BEATS_W-1:0] sent_q;
+    logic [BEATS_W-1:0] left;
 
     assign req_hs  = wr_req_valid[c] && wr_req_ready[c];
     assign data_hs = wr_data_valid[c] && wr_data_ready[c];
     assign rsp_hs  = wr_rsp_valid[c] && wr_rsp_ready[c];
+    assign left    = beats_q[data_ptr_q[XFER_IDX_W-1:0]] - sent_q;
+
+    always_ff @(posedge clk) begin
+      if (req_hs) begin
+        beats_q[tail_q[XFER_IDX_W-1:0]] <=
+            BEATS_W'((BYTES_W'(wr_req_len[c]) + BYTES_W'(BEAT_BYTES - 1)) >> BEAT_OFS_W);
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        busy_q <= 1'b0;
-        left_q <= '0;
-      end else if (req_hs) begin
-        busy_q <= 1'b1;
-        left_q <= BEATS_W'((BYTES_W'(wr_req_len[c]) + BYTES_W'(BEAT_BYTES - 1)) >> BEAT_OFS_W);
+        tail_q     <= '0;
+        data_ptr_q <= '0;
+        rsp_ptr_q  <= '0;
+        sent_q     <= '0;
       end else begin
-        if (data_hs) begin
-          left_q <= left_q - 1'b1;
+        if (req_hs) begin
+          tail_q <= tail_q + 1'b1;
+        end
+        if (data_hs && left == BEATS_W'(1)) begin
+          data_ptr_q <= data_ptr_q + 1'b1;
+          sent_q     <= '0;
+        end else if (data_hs) begin
+          sent_q <= sent_q + 1'b1;
         end
         if (rsp_hs) begin
-          busy_q <= 1'b0;
+          rsp_ptr_q <= rsp_ptr_q + 1'b1;
         end
       end
     end
@@ -264,9 +304,9 @@ module ptd_dma_chk
     assert property (wr_req_valid[c] |-> wr_req_len[c] != '0)
     else $error("FAIL: write client %0d requested zero bytes", c);
 
-    one_transfer :
-    assert property (req_hs |-> !busy_q)
-    else $error("FAIL: write client %0d accepted a second transfer", c);
+    xfer_limit :
+    assert property (req_hs |-> XFER_W'(tail_q - rsp_ptr_q) < XFER_W'(MAX_XFERS))
+    else $error("FAIL: write client %0d accepted more than %0d transfers", c, MAX_XFERS);
 
     data_hold :
     assert property (wr_data_valid[c] && !wr_data_ready[c] |=> wr_data_valid[c] && $stable(
@@ -277,15 +317,15 @@ module ptd_dma_chk
     else $error("FAIL: write client %0d data changed before its handshake", c);
 
     ready_in_transfer :
-    assert property (wr_data_ready[c] |-> busy_q && left_q != '0)
+    assert property (wr_data_ready[c] |-> data_ptr_q != tail_q)
     else $error("FAIL: write client %0d data ready outside a transfer", c);
 
     data_last :
-    assert property (data_hs |-> wr_data_last[c] == (left_q == BEATS_W'(1)))
-    else $error("FAIL: write client %0d last flag with %0d beats left", c, left_q);
+    assert property (data_hs |-> wr_data_last[c] == (left == BEATS_W'(1)))
+    else $error("FAIL: write client %0d last flag with %0d beats left", c, left);
 
     rsp_after_data :
-    assert property (wr_rsp_valid[c] |-> busy_q && left_q == '0)
+    assert property (wr_rsp_valid[c] |-> rsp_ptr_q != data_ptr_q)
     else $error("FAIL: write client %0d response before all data", c);
 
     rsp_hold :

@@ -1,45 +1,84 @@
 // =============================================================================
-// ptd_dma_wr_client_chk.sv : write client buffer and burst invariants
+// ptd_dma_wr_client_chk.sv : write client buffer, slot and burst invariants
 // =============================================================================
 
 module ptd_dma_wr_client_chk #(
     parameter int unsigned BUF_BEATS = 64,
+    parameter int unsigned SLOTS     = 4,
     parameter int unsigned FILL_W    = 7,
-    parameter int unsigned AVAIL_W   = 7,
+    parameter int unsigned USED_W    = 3,
+    parameter int unsigned XFER_W    = 12,
     parameter int unsigned BURST_W   = 6,
-    parameter int unsigned OPEN_W    = 4
+    parameter int unsigned PAGE_W    = 7
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic               busy_q,
+    input logic [ USED_W-1:0] used_q,
+    input logic [ USED_W-1:0] in_open_q,
+    input logic [ USED_W-1:0] to_load_q,
     input logic               issue_valid,
     input logic               issue_grant,
+    input logic               iss_failed,
+    input logic               last_q,
+    input logic [ PAGE_W-1:0] page_beat,
+    input logic [ XFER_W-1:0] avail,
+    input logic [ XFER_W-1:0] beats_sent_q,
+    input logic [BURST_W-1:0] burst_q,
+    input logic               skip,
+    input logic [ XFER_W-1:0] skip_rows,
     input logic               resp_valid,
+    input logic               tag_empty,
+    input logic               data_ready,
     input logic               buf_we,
     input logic               buf_re,
-    input logic               err_q,
-    input logic [ FILL_W-1:0] fill_q,
-    input logic [AVAIL_W-1:0] avail_q,
-    input logic [BURST_W-1:0] burst_q,
-    input logic [ OPEN_W-1:0] open_q
+    input logic [ FILL_W-1:0] fill_q
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); grant_on_request :
-  assert property (issue_grant |-> issue_valid && !err_q)
-  else $error("FAIL: write burst granted without a request");
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Bursts
+  // ===========================================================================
+  grant_on_request :
+  assert property (issue_grant |-> issue_valid && !iss_failed)
+  else $error("FAIL: write burst granted without a request or for a failed transfer");
 
   data_buffered :
-  assert property (issue_grant |-> avail_q >= AVAIL_W'(burst_q))
-  else $error("FAIL: write burst of %0d beats with %0d buffered", burst_q, avail_q);
+  assert property (issue_grant |-> avail >= beats_sent_q + XFER_W'(burst_q))
+  else $error("FAIL: write burst of %0d beats with %0d of %0d ready", burst_q, avail, beats_sent_q);
 
-  // Unissued memory beats never exceed the buffered rows plus the extra beat
-  avail_bound :
-  assert property (err_q || (AVAIL_W + 1)'(avail_q) <= (AVAIL_W + 1)'(fill_q) + 1'b1)
-  else $error("FAIL: %0d write beats ready with %0d rows buffered", avail_q, fill_q);
+  resp_expected :
+  assert property (resp_valid |-> !tag_empty)
+  else $error("FAIL: B response for a client with no open burst");
 
+  // A skip happens only when no burst of the client reads the buffer
+  skip_alone :
+  assert property (skip |-> !buf_re && XFER_W'(fill_q) >= skip_rows)
+  else $error("FAIL: skip of %0d rows with %0d buffered or a read in progress", skip_rows, fill_q);
+
+  // A burst is short only at the end of its transfer or of a 4 KiB page
+  burst_split :
+  assert property (issue_grant |-> burst_q == BURST_W'(32) || last_q
+      || (PAGE_W + 1)'(page_beat) + (PAGE_W + 1)'(burst_q) == (PAGE_W + 1)'(1 << PAGE_W))
+  else $error("FAIL: burst of %0d beats ends inside a page and a transfer", burst_q);
+
+  // ===========================================================================
+  // Slots
+  // ===========================================================================
+  slots_in_range :
+  assert property (used_q <= USED_W'(SLOTS) && to_load_q <= used_q && in_open_q <= used_q)
+  else $error("FAIL: %0d slots used, %0d taking data, %0d waiting", used_q, in_open_q, to_load_q);
+
+  ready_for_slot :
+  assert property (data_ready |-> in_open_q != '0)
+  else $error("FAIL: write data ready with no transfer taking data");
+
+  // ===========================================================================
+  // Buffer
+  // ===========================================================================
   no_overflow :
   assert property (buf_we |-> fill_q < FILL_W'(BUF_BEATS))
   else $error("FAIL: write buffer overflow");
@@ -48,34 +87,40 @@ module ptd_dma_wr_client_chk #(
   assert property (buf_re |-> fill_q != '0)
   else $error("FAIL: write buffer underflow");
 
-  resp_expected :
-  assert property (resp_valid |-> open_q != '0)
-  else $error("FAIL: B response for a client with no open burst");
-
   idle_clean :
-  assert property (!busy_q |-> fill_q == '0 && open_q == '0)
+  assert property (used_q == '0 |-> fill_q == '0 && tag_empty)
   else $error("FAIL: idle write client holds rows or bursts");
 
 endmodule
 
 bind ptd_dma_wr_client ptd_dma_wr_client_chk #(
     .BUF_BEATS(BUF_BEATS),
+    .SLOTS    (SLOTS),
     .FILL_W   (FILL_W),
-    .AVAIL_W  (AVAIL_W),
+    .USED_W   (USED_W),
+    .XFER_W   (XFER_W),
     .BURST_W  (BURST_W),
-    .OPEN_W   (OPEN_W)
+    .PAGE_W   (PAGE_W)
 ) u_wr_client_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .busy_q     (busy_q),
-    .issue_valid(issue_valid),
-    .issue_grant(issue_grant),
-    .resp_valid (resp_valid),
-    .buf_we     (buf_we),
-    .buf_re     (buf_re),
-    .err_q      (err_q),
-    .fill_q     (fill_q),
-    .avail_q    (avail_q),
-    .burst_q    (burst_q),
-    .open_q     (open_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .used_q      (used_q),
+    .in_open_q   (in_open_q),
+    .to_load_q   (to_load_q),
+    .issue_valid (issue_valid),
+    .issue_grant (issue_grant),
+    .iss_failed  (iss_failed),
+    .last_q      (last_q),
+    .page_beat   (next_beat_q[PAGE_W-1:0]),
+    .avail       (avail),
+    .beats_sent_q(beats_sent_q),
+    .burst_q     (burst_q),
+    .skip        (skip),
+    .skip_rows   (skip_rows),
+    .resp_valid  (resp_valid),
+    .tag_empty   (tag_empty),
+    .data_ready  (data_ready),
+    .buf_we      (buf_we),
+    .buf_re      (buf_re),
+    .fill_q      (fill_q)
 );
