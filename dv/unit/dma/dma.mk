@@ -54,7 +54,7 @@ test-dma: $(DMA_BUILD)/Vptd_dma_tb
 	  log=$(DMA_BUILD)/$$seed.log; \
 	  if $(DMA_BUILD)/Vptd_dma_tb +seed=$$seed +verilator+seed+$$number $(DMA_RUN_FLAGS) \
 	       > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q 'FAIL' $$log; then \
-	    grep -E '^(RD_INPUT|PASS)' $$log; \
+	    grep -E "^(RATE|PASS)" $$log; \
 	  else \
 	    grep -m 20 -E 'FAIL|Error' $$log; \
 	    echo "FAIL: dma seed $$seed, log in $$log"; \

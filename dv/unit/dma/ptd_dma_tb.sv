@@ -9,9 +9,11 @@ module ptd_dma_tb;
   localparam u64 WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned PHASE_CYCLES = 1_000_000;
   localparam int unsigned BULK_BYTES = 30_000;
+  localparam int unsigned RATE_BYTES = 18_444;
   localparam int unsigned MAX_BYTES = (1 << DMA_LEN_W) - 1;
   localparam int unsigned FIXED_LATENCY = 200;
   localparam real MIN_RATE = 0.95;
+  localparam real WR_MIN_RATE = 0.9;
   localparam int unsigned RESET_ACCEPT_CYCLES = 3;
 
   logic                  clk;
@@ -162,6 +164,32 @@ module ptd_dma_tb;
   end
 
   // ===========================================================================
+  // Error cases reached
+  // ===========================================================================
+  // Read errors delivered with a later transfer of the client already
+  // accepted, and write skips of buffered rows behind a failed transfer.
+  int unsigned rd_queued_fails;
+  int unsigned wr_row_skips;
+
+  for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd_cover
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_rd.g_client[c].u_client.send_fail
+          && u_dut.u_rd.g_client[c].u_client.used_q > 1) begin
+        rd_queued_fails++;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr_cover
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_wr.g_client[c].u_client.skip
+          && u_dut.u_wr.g_client[c].u_client.skip_rows != 0) begin
+        wr_row_skips++;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Address allocation
   // ===========================================================================
   // Every job gets fresh bytes with a gap on each side, so jobs never share
@@ -271,8 +299,31 @@ module ptd_dma_tb;
       end
     end while (!all_idle());
     repeat (20) @(posedge clk);
+    foreach (closed_reads[c]) closed_reads[c].delete();
+    foreach (closed_writes[c]) closed_writes[c].delete();
     $display("phase %-10s done at cycle %0d, %0d failures so far", phase, cycle, fails);
   endtask
+
+  function automatic void clear_peaks();
+    foreach (rd_peak_inflight[c]) rd_peak_inflight[c] = 0;
+    foreach (wr_peak_inflight[c]) wr_peak_inflight[c] = 0;
+  endfunction
+
+  // Every client must have held at least two transfers at once
+  function automatic void check_peaks(string phase);
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if (rd_peak_inflight[c] < 2) begin
+        fail($sformatf("%s: read client %0d never had two transfers in flight", phase, c));
+      end
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      if (wr_peak_inflight[c] < 2) begin
+        fail($sformatf("%s: write client %0d never had two transfers in flight", phase, c));
+      end
+    end
+    $display("%s: peak transfers in flight, read %p, write %p", phase, rd_peak_inflight,
+             wr_peak_inflight);
+  endfunction
 
   // ===========================================================================
   // Phases
@@ -307,8 +358,44 @@ module ptd_dma_tb;
 
   task automatic run_random(string phase, int unsigned latency, int unsigned ready_pct);
     set_timing(1, latency, ready_pct, 1'b1);
+    clear_peaks();
     push_random(40, 15);
     wait_idle(phase);
+    check_peaks(phase);
+  endtask
+
+  // An error on one transfer with later ones of the same client queued
+  // behind it. The later ones must complete with the right data.
+  task automatic run_queued_errors();
+    set_timing(20, 160, 80, 1'b1);
+    clear_peaks();
+    for (int round = 0; round < 4; round++) begin
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        int unsigned len;
+        if (round % 2 == 1) push_job(1'b0, c, fresh(1'b0, c, 200), 200, 100);
+        push_error_job(1'b0, c, pick(33, 3000), random_ready());
+        for (int n = 0; n < 3; n++) begin
+          len = pick(1, 2500);
+          push_job(1'b0, c, fresh(1'b0, c, len), len, random_ready());
+        end
+      end
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        int unsigned len;
+        if (round % 2 == 1) push_job(1'b1, c, fresh(1'b1, c, 200), 200, 100);
+        push_error_job(1'b1, c, pick(33, 3000), random_ready());
+        for (int n = 0; n < 3; n++) begin
+          len = pick(1, 2500);
+          push_job(1'b1, c, fresh(1'b1, c, len), len, random_ready());
+        end
+      end
+    end
+    wait_idle("queued-errors");
+    check_peaks("queued-errors");
+    $display("queued-errors: %0d read errors with a transfer queued behind, %0d write skips",
+             rd_queued_fails, wr_row_skips);
+    if (rd_queued_fails == 0 || wr_row_skips == 0) begin
+      fail("queued-errors: an error with a transfer queued behind it was never reached");
+    end
   endtask
 
   task automatic run_bulk();
@@ -359,6 +446,18 @@ module ptd_dma_tb;
     end
     if (waited >= 5000) begin
       fail($sformatf("reset round %0d found no burst in flight", on_write));
+    end
+
+    begin
+      int unsigned queued;
+      queued = 0;
+      foreach (rd_inflight[c]) if (rd_inflight[c] >= 2) queued++;
+      foreach (wr_inflight[c]) if (wr_inflight[c] >= 2) queued++;
+      $display("reset round %0d: %0d clients hold two or more transfers", on_write, queued);
+      if (queued < 3) begin
+        fail($sformatf(
+             "reset round %0d found only %0d clients with queued transfers", on_write, queued));
+      end
     end
 
     // Queue the first requests once reset is low, so the clients hold them
@@ -413,22 +512,132 @@ module ptd_dma_tb;
     wait_idle("post-reset");
   endtask
 
-  task automatic run_throughput();
+  // ===========================================================================
+  // Rates behind a fixed 200-cycle memory
+  // ===========================================================================
+  // Read rate floors in beats per cycle, about 0.9 of what each buffer
+  // allows: B beats of buffer keep B beats in flight over a round trip of
+  // about 240 cycles.
+  function automatic real rd_floor(int unsigned client);
+    case (client)
+      RD_INPUT, RD_HARQ: return MIN_RATE;
+      RD_DESC:           return 0.45;
+      default:           return 0.22;
+    endcase
+  endfunction
+
+  // The completion client has one burst of buffer, so it fills while the
+  // W channel drains and loses a few cycles per burst.
+  function automatic real wr_floor(int unsigned client);
+    return (client == WR_CPL) ? 0.85 : WR_MIN_RATE;
+  endfunction
+
+  function automatic void clear_counts();
+    foreach (rd_beats[c]) rd_beats[c] = 0;
+    foreach (wr_beats[c]) wr_beats[c] = 0;
+  endfunction
+
+  function automatic real rd_rate(int unsigned client);
+    return real'(rd_beats[client]) / real'(rd_last_cycle[client] - rd_first_cycle[client] + 1);
+  endfunction
+
+  // Transfers of one client back to back, each len bytes
+  task automatic rd_stream(int unsigned client, int unsigned len, int unsigned count);
+    for (int n = 0; n < count; n++)
+      push_job(1'b0, client, fresh_at(1'b0, client, len, 0), len, 100);
+  endtask
+
+  task automatic wr_stream(int unsigned client, int unsigned len, int unsigned count);
+    for (int n = 0; n < count; n++)
+      push_job(1'b1, client, fresh_at(1'b1, client, len, 0), len, 100);
+  endtask
+
+  task automatic run_rates();
     real rate;
-    u64  span;
     set_timing(FIXED_LATENCY, FIXED_LATENCY, 100, 1'b0);
-    push_job(1'b0, RD_INPUT, fresh(1'b0, RD_INPUT, BULK_BYTES), BULK_BYTES, 100);
-    wait_idle("throughput");
-    span = rd_last_cycle[RD_INPUT] - rd_first_cycle[RD_INPUT] + 1;
-    rate = real'(rd_beats[RD_INPUT]) / real'(span);
-    $display("RD_INPUT throughput: %0d beats in %0d cycles = %0.3f beats per cycle",
-             rd_beats[RD_INPUT], span, rate);
-    $display(
-        "RD_INPUT from accept: first beat after %0d cycles, %0.3f beats per cycle overall",
-        rd_first_cycle[RD_INPUT] - rd_accept_cycle[RD_INPUT],
-        real'(rd_beats[RD_INPUT]) / real'(rd_last_cycle[RD_INPUT] - rd_accept_cycle[RD_INPUT]));
-    if (rate < MIN_RATE) begin
-      fail($sformatf("RD_INPUT throughput %0.3f is below %0.2f", rate, MIN_RATE));
+
+    // Each read client alone
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      clear_counts();
+      clear_peaks();
+      rd_stream(c, RATE_BYTES, 2);
+      wait_idle($sformatf("rate-rd%0d", c));
+      rate = rd_rate(c);
+      $display("RATE read client %0d alone: %0d beats in %0d cycles = %0.3f beats per cycle", c,
+               rd_beats[c], rd_last_cycle[c] - rd_first_cycle[c] + 1, rate);
+      if (rate < rd_floor(c)) begin
+        fail($sformatf("read client %0d rate %0.3f is below %0.2f", c, rate, rd_floor(c)));
+      end
+    end
+
+    // Input LLRs and HARQ read together share the R channel
+    begin
+      u64 first;
+      u64 last;
+      clear_counts();
+      rd_stream(RD_INPUT, RATE_BYTES, 2);
+      rd_stream(RD_HARQ, RATE_BYTES, 2);
+      wait_idle("rate-combine");
+      first = (rd_first_cycle[RD_INPUT] < rd_first_cycle[RD_HARQ]) ? rd_first_cycle[RD_INPUT]
+                                                                   : rd_first_cycle[RD_HARQ];
+      last  = (rd_last_cycle[RD_INPUT] > rd_last_cycle[RD_HARQ]) ? rd_last_cycle[RD_INPUT]
+                                                                 : rd_last_cycle[RD_HARQ];
+      rate = real'(rd_beats[RD_INPUT] + rd_beats[RD_HARQ]) / real'(last - first + 1);
+      $display("RATE input and HARQ together: %0d beats in %0d cycles = %0.3f beats per cycle",
+               rd_beats[RD_INPUT] + rd_beats[RD_HARQ], last - first + 1, rate);
+      if (rate < MIN_RATE) begin
+        fail($sformatf("input and HARQ together %0.3f is below %0.2f", rate, MIN_RATE));
+      end
+    end
+
+    // Short transfers: eight descriptors and a K = 504 encoder input
+    begin
+      u64 start;
+      clear_counts();
+      clear_peaks();
+      start = cycle;
+      rd_stream(RD_DESC, 1024, 16);
+      wait_idle("rate-desc");
+      $display("RATE read client %0d, 16 transfers of 1 KiB: %0d cycles, %0d in flight at most",
+               RD_DESC, rd_last_cycle[RD_DESC] - start, rd_peak_inflight[RD_DESC]);
+      clear_peaks();
+      start = cycle;
+      rd_stream(RD_ENC_IN, 63, 64);
+      wait_idle("rate-encin");
+      rate = 64.0 / real'(rd_last_cycle[RD_ENC_IN] - start);
+      $display("RATE read client %0d, 64 transfers of 63 bytes: %0.1f cycles each, %0d in flight",
+               RD_ENC_IN, 1.0 / rate, rd_peak_inflight[RD_ENC_IN]);
+      if (rd_peak_inflight[RD_ENC_IN] < 7) begin
+        fail($sformatf("encoder input held only %0d transfers", rd_peak_inflight[RD_ENC_IN]));
+      end
+    end
+
+    // Each write client alone, rate of data taken
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      clear_counts();
+      wr_stream(c, RATE_BYTES, 2);
+      wait_idle($sformatf("rate-wr%0d", c));
+      rate = real'(wr_beats[c]) / real'(wr_last_cycle[c] - wr_first_cycle[c] + 1);
+      $display("RATE write client %0d alone: %0d beats in %0d cycles = %0.3f beats per cycle", c,
+               wr_beats[c], wr_last_cycle[c] - wr_first_cycle[c] + 1, rate);
+      if (rate < wr_floor(c)) begin
+        fail($sformatf("write client %0d rate %0.3f is below %0.2f", c, rate, wr_floor(c)));
+      end
+    end
+
+    // Short writes: one completion record and a K = 504 encoder output
+    begin
+      u64 start;
+      clear_peaks();
+      start = cycle;
+      wr_stream(WR_ENC_OUT, 67, 64);
+      wait_idle("rate-encout");
+      rate = 64.0 / real'(cycle - 20 - start);
+      $display("RATE write client %0d, 64 transfers of 67 bytes: %0.1f cycles each, %0d in flight",
+               WR_ENC_OUT, 1.0 / rate, wr_peak_inflight[WR_ENC_OUT]);
+      if (wr_peak_inflight[WR_ENC_OUT] < 7) begin
+        fail($sformatf("encoder output held only %0d transfers", wr_peak_inflight[WR_ENC_OUT]));
+      end
     end
   endtask
 
@@ -444,6 +653,8 @@ module ptd_dma_tb;
 
     cycle = 0;
     fails = 0;
+    rd_queued_fails = 0;
+    wr_row_skips = 0;
     hold_in_reset = 1'b0;
     for (int c = 0; c < RD_CLIENTS; c++) rd_next[c] = (u64'(c) + 1) << 40 | u64'($urandom());
     for (int c = 0; c < WR_CLIENTS; c++) wr_next[c] = (u64'(c) + 8) << 40 | u64'($urandom());
@@ -458,9 +669,10 @@ module ptd_dma_tb;
     run_random("slow", 150, 50);
     run_bulk();
     run_readback();
+    run_queued_errors();
     run_reset(1'b0);
     run_reset(1'b1);
-    run_throughput();
+    run_rates();
 
     $display(
         "read jobs %0d (%0d ended in error, %0d bytes), write jobs %0d (%0d ended in error, %0d bytes)",

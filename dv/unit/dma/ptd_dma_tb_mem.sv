@@ -96,6 +96,10 @@ module ptd_dma_tb_mem
         burst.resp  = RESP_OKAY;
         burst.id    = int'(m_axi_arid);
         reads[m_axi_arid].push_back(burst);
+        if (burst.id < RD_CLIENTS && in_ranges(closed_reads[burst.id], burst.addr)) begin
+          fail($sformatf("read ID %0d burst at %h after its transfer failed", burst.id, burst.addr
+               ));
+        end
       end
       m_axi_arready <= chance(ar_ready_pct);
 
@@ -154,6 +158,10 @@ module ptd_dma_tb_mem
         burst.resp  = window_resp(burst.addr, burst.addr + u64'(burst.beats * BEAT_BYTES));
         burst.id    = int'(m_axi_awid);
         writes.push_back(burst);
+        if (burst.id < WR_CLIENTS && in_ranges(closed_writes[burst.id], burst.addr)) begin
+          fail($sformatf("write ID %0d burst at %h after its transfer failed", burst.id, burst.addr
+               ));
+        end
       end
       m_axi_awready <= chance(aw_ready_pct);
 
@@ -167,8 +175,7 @@ module ptd_dma_tb_mem
           if (m_axi_wstrb[lane]) begin
             u64 addr;
             addr = beat_addr + u64'(lane);
-            if (burst.id >= WR_CLIENTS || !open_write[burst.id]
-                || addr < open_low[burst.id] || addr >= open_high[burst.id]) begin
+            if (burst.id >= WR_CLIENTS || !in_ranges(open_writes[burst.id], addr)) begin
               fail($sformatf("write ID %0d strobes byte %h outside its transfer", burst.id, addr));
             end else if (burst.resp == RESP_OKAY) begin
               mem[addr] = m_axi_wdata[lane*8+:8];

@@ -169,17 +169,47 @@ package ptd_dma_tb_pkg;
   int unsigned rd_bytes;
   int unsigned wr_bytes;
 
-  // Byte range that each write client may change
-  bit open_write[WR_CLIENTS];
-  u64 open_low[WR_CLIENTS];
-  u64 open_high[WR_CLIENTS];
+  // Byte ranges that each write client may change
+  range_t open_writes[WR_CLIENTS][$];
 
-  // Timing of the last read job of each client
+  // Ranges of failed transfers, which must see no further burst
+  range_t closed_reads[RD_CLIENTS][$];
+  range_t closed_writes[WR_CLIENTS][$];
+
+  function automatic bit in_ranges(const ref range_t ranges[$], u64 addr);
+    foreach (ranges[i]) begin
+      if (addr >= ranges[i].addr && addr < ranges[i].addr + u64'(ranges[i].len)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void drop_range(ref range_t ranges[$], u64 addr);
+    foreach (ranges[i]) begin
+      if (ranges[i].addr == addr) begin
+        ranges.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // Requests a client may hold at once, 0 for as many as the DMA takes, and
+  // the chance of presenting a waiting request in a cycle
+  int unsigned max_inflight = 0;
+  int unsigned request_pct = 100;
+
+  // Timing of each client since its counters were last cleared
   u64 rd_first_cycle[RD_CLIENTS];
   u64 rd_last_cycle[RD_CLIENTS];
   int unsigned rd_beats[RD_CLIENTS];
   u64 rd_accept_cycle[RD_CLIENTS];
   u64 wr_accept_cycle[WR_CLIENTS];
+  u64 wr_first_cycle[WR_CLIENTS];
+  u64 wr_last_cycle[WR_CLIENTS];
+  int unsigned wr_beats[WR_CLIENTS];
+  int unsigned rd_inflight[RD_CLIENTS];
+  int unsigned wr_inflight[WR_CLIENTS];
+  int unsigned rd_peak_inflight[RD_CLIENTS];
+  int unsigned wr_peak_inflight[WR_CLIENTS];
 
   // Clients present a queued request while rst_n is low
   bit hold_in_reset;

@@ -13,41 +13,55 @@ module ptd_dma_tb_rd_client
     ptd_dma_rd_if.client port
 );
 
-  typedef enum int {
-    IDLE,
-    REQUEST,
-    RECEIVE
-  } state_e;
-
-  state_e      state;
-  xfer_t       job;
+  // Requests travel from the job queue to the request port, then wait in
+  // accepted order for their data.
+  xfer_t       request;
+  bit          requesting;
+  xfer_t       pending    [$];
   int unsigned got;
   bit          in_reset;
 
   task automatic present(input xfer_t queued);
-    job               = queued;
-    got               = 0;
-    state             = REQUEST;
-    rd_active[CLIENT] = 1'b1;
+    request    = queued;
+    requesting = 1'b1;
     port.req_valid <= 1'b1;
     port.req_addr  <= addr_t'(queued.addr);
     port.req_len   <= dma_len_t'(queued.len);
   endtask
 
+  function automatic bit may_present();
+    return rd_jobs[CLIENT].size() != 0 && (max_inflight == 0 || pending.size() < max_inflight);
+  endfunction
+
+  function automatic void update_active();
+    rd_active[CLIENT]   = requesting || pending.size() != 0;
+    rd_inflight[CLIENT] = pending.size();
+  endfunction
+
   task automatic finish();
-    state             = IDLE;
-    rd_active[CLIENT] = 1'b0;
+    xfer_t job;
+    job = pending.pop_front();
+    got = 0;
     rd_done[CLIENT]++;
-    port.data_ready <= 1'b0;
     if (job.expect_resp != RESP_OKAY) begin
+      range_t range;
+      range.addr = job.addr;
+      range.len  = job.len;
+      closed_reads[CLIENT].push_back(range);
       drop_windows(beat_floor(job.addr), beat_ceil(job.addr + u64'(job.len)));
     end
   endtask
 
   task automatic check_beat();
+    xfer_t       job;
     int unsigned bytes;
     int unsigned expect_bytes;
     string       name;
+    if (pending.size() == 0) begin
+      fail($sformatf("read client %0d: data beat with no transfer accepted", CLIENT));
+      return;
+    end
+    job  = pending[0];
     name = $sformatf("read client %0d job %h+%0d", CLIENT, job.addr, job.len);
 
     // Error beat
@@ -103,47 +117,49 @@ module ptd_dma_tb_rd_client
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      // Reset abandons the transfer in flight
+      // Reset abandons every transfer in flight
       if (!in_reset) begin
-        if (state != IDLE) begin
-          drop_windows(beat_floor(job.addr), beat_ceil(job.addr + u64'(job.len)));
+        foreach (pending[i]) begin
+          drop_windows(beat_floor(pending[i].addr), beat_ceil(pending[i].addr + u64'(pending[i].len)
+                       ));
         end
-        state             = IDLE;
-        rd_active[CLIENT] = 1'b0;
-        in_reset          = 1'b1;
+        if (requesting) begin
+          drop_windows(beat_floor(request.addr), beat_ceil(request.addr + u64'(request.len)));
+        end
+        pending.delete();
+        requesting = 1'b0;
+        got        = 0;
+        in_reset   = 1'b1;
         port.req_valid  <= 1'b0;
         port.data_ready <= 1'b0;
       end
-      if (hold_in_reset && state == IDLE && rd_jobs[CLIENT].size() != 0) begin
+      if (hold_in_reset && !requesting && may_present()) begin
         present(rd_jobs[CLIENT].pop_front());
       end
+      update_active();
     end else begin
       in_reset = 1'b0;
-      case (state)
-        IDLE: begin
-          if (rd_jobs[CLIENT].size() != 0) begin
-            present(rd_jobs[CLIENT].pop_front());
-          end
-        end
-        REQUEST: begin
-          if (port.req_valid && port.req_ready) begin
-            rd_accept_cycle[CLIENT] = cycle;
-            rd_beats[CLIENT] = 0;
-            state = RECEIVE;
-            port.req_valid  <= 1'b0;
-            port.data_ready <= chance(job.ready_pct);
-          end
-        end
-        RECEIVE: begin
-          if (port.data_valid && port.data_ready) begin
-            check_beat();
-          end
-          if (state == RECEIVE) begin
-            port.data_ready <= chance(job.ready_pct);
-          end
-        end
-        default: state = IDLE;
-      endcase
+
+      // Request port
+      if (requesting && port.req_valid && port.req_ready) begin
+        rd_accept_cycle[CLIENT] = cycle;
+        pending.push_back(request);
+        if (pending.size() > rd_peak_inflight[CLIENT]) rd_peak_inflight[CLIENT] = pending.size();
+        requesting = 1'b0;
+        port.req_valid <= 1'b0;
+      end
+      if (!requesting && may_present() && chance(request_pct)) begin
+        present(rd_jobs[CLIENT].pop_front());
+      end
+
+      // Data port
+      if (port.data_valid && port.data_ready) begin
+        check_beat();
+      end
+      port.data_ready <= (pending.size() != 0 || requesting) && chance(
+          pending.size() != 0 ? pending[0].ready_pct : 100
+      );
+      update_active();
     end
   end
 

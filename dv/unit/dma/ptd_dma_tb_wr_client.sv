@@ -15,91 +15,127 @@ module ptd_dma_tb_wr_client
 
   localparam int unsigned GUARD = 2 * BEAT_BYTES;
 
-  typedef enum int {
-    IDLE,
-    REQUEST,
-    SEND,
-    RESPOND
-  } state_e;
+  typedef struct {
+    xfer_t        job;
+    byte unsigned payload[];
+    byte unsigned original[];
+    int unsigned  beats;
+  } write_t;
 
-  state_e       state;
-  xfer_t        job;
-  byte unsigned payload  [];
-  byte unsigned original [];
-  int unsigned  beats;
-  int unsigned  sent;
-  bit           in_reset;
+  // A request is presented, then sends its data, then waits for its
+  // response. Data of the next request may start before the one ahead of
+  // it has its response.
+  write_t      request;
+  bit          requesting;
+  write_t      sending    [$];
+  write_t      answering  [$];
+  int unsigned sent;
+  bit          in_reset;
 
   // Payload bytes always differ from what memory holds, so a lost write shows
-  task automatic present(input xfer_t queued);
-    job      = queued;
-    beats    = (queued.len + BEAT_BYTES - 1) / BEAT_BYTES;
-    sent     = 0;
-    payload  = new[queued.len];
-    original = new[queued.len + 2 * GUARD];
-    foreach (original[i]) begin
-      original[i] = peek(queued.addr - u64'(GUARD) + u64'(i));
+  function automatic write_t prepare(input xfer_t queued);
+    write_t write;
+    write.job      = queued;
+    write.beats    = (queued.len + BEAT_BYTES - 1) / BEAT_BYTES;
+    write.payload  = new[queued.len];
+    write.original = new[queued.len + 2 * GUARD];
+    foreach (write.original[i]) begin
+      write.original[i] = peek(queued.addr - u64'(GUARD) + u64'(i));
     end
-    foreach (payload[i]) begin
-      payload[i] = byte'($urandom());
-      if (payload[i] == original[GUARD+i]) begin
-        payload[i] = ~payload[i];
+    foreach (write.payload[i]) begin
+      write.payload[i] = byte'($urandom());
+      if (write.payload[i] == write.original[GUARD+i]) begin
+        write.payload[i] = ~write.payload[i];
       end
     end
-    open_low[CLIENT] = queued.addr;
-    open_high[CLIENT] = queued.addr + u64'(queued.len);
-    open_write[CLIENT] = 1'b1;
-    wr_active[CLIENT] = 1'b1;
-    state = REQUEST;
+    return write;
+  endfunction
+
+  task automatic present(input xfer_t queued);
+    range_t range;
+    request    = prepare(queued);
+    requesting = 1'b1;
+    range.addr = queued.addr;
+    range.len  = queued.len;
+    open_writes[CLIENT].push_back(range);
     port.req_valid <= 1'b1;
     port.req_addr  <= addr_t'(queued.addr);
     port.req_len   <= dma_len_t'(queued.len);
-
-    // Sometimes offer the first beat together with the request
-    if (chance(30)) begin
-      port.data_valid <= 1'b1;
-      port.data       <= beat_data(0);
-      port.data_last  <= (beats == 1);
-    end
   endtask
 
+  function automatic bit may_present();
+    return wr_jobs[CLIENT].size() != 0
+        && (max_inflight == 0 || sending.size() + answering.size() < max_inflight);
+  endfunction
+
+  function automatic void update_active();
+    wr_active[CLIENT]   = requesting || sending.size() != 0 || answering.size() != 0;
+    wr_inflight[CLIENT] = sending.size() + answering.size();
+  endfunction
+
   // Lanes past the end carry junk that must never reach memory
-  function automatic beat_t beat_data(int unsigned index);
+  function automatic beat_t beat_data(bit from_request, int unsigned index);
     beat_t beat;
     for (int lane = 0; lane < BEAT_BYTES; lane++) begin
       int unsigned offset;
       offset = index * BEAT_BYTES + lane;
-      beat[lane*8+:8] = (offset < job.len) ? payload[offset] : byte'($urandom());
+      if (from_request) begin
+        beat[lane*8+:8] = (offset < request.job.len) ? request.payload[offset] : byte'($urandom());
+      end else begin
+        beat[lane*8+:8] = (offset < sending[0].job.len) ? sending[0].payload[offset]
+                                                        : byte'($urandom());
+      end
     end
     return beat;
   endfunction
 
+  // The data port offers the oldest write still sending, or the one being
+  // requested, which the DMA must not take before accepting it.
   task automatic offer_beat();
-    port.data_valid <= chance(job.ready_pct);
-    port.data       <= beat_data(sent);
-    port.data_last  <= (sent + 1 == beats);
+    if (sending.size() != 0) begin
+      port.data_valid <= chance(sending[0].job.ready_pct);
+      port.data       <= beat_data(1'b0, sent);
+      port.data_last  <= (sent + 1 == sending[0].beats);
+    end else if (requesting && sent == 0 && chance(30)) begin
+      port.data_valid <= 1'b1;
+      port.data       <= beat_data(1'b1, 0);
+      port.data_last  <= (request.beats == 1);
+    end else begin
+      port.data_valid <= 1'b0;
+    end
   endtask
 
+  // Checks the oldest write against its response and memory
   task automatic check_memory();
     string name;
     bit    failed;
-    name   = $sformatf("write client %0d job %h+%0d", CLIENT, job.addr, job.len);
+    name = $sformatf("write client %0d job %h+%0d", CLIENT, answering[0].job.addr,
+                     answering[0].job.len);
     failed = 1'b0;
 
     // Response
-    if (port.rsp_err != (job.expect_resp != RESP_OKAY)) begin
-      fail($sformatf("%s: err=%0d, expected code %0d", name, port.rsp_err, job.expect_resp));
-    end else if (port.rsp_err && port.rsp_resp != job.expect_resp) begin
-      fail($sformatf("%s: error code %0d, expected %0d", name, port.rsp_resp, job.expect_resp));
+    if (port.rsp_err != (answering[0].job.expect_resp != RESP_OKAY)) begin
+      fail($sformatf(
+           "%s: err=%0d, expected code %0d", name, port.rsp_err, answering[0].job.expect_resp));
+    end else if (port.rsp_err && port.rsp_resp != answering[0].job.expect_resp) begin
+      fail($sformatf(
+           "%s: error code %0d, expected %0d", name, port.rsp_resp, answering[0].job.expect_resp));
     end
 
     // Bytes inside the transfer
-    for (int i = 0; i < job.len && !failed; i++) begin
+    for (int i = 0; i < answering[0].job.len && !failed; i++) begin
       byte unsigned now;
-      now = peek(job.addr + u64'(i));
-      if (port.rsp_err ? (now != payload[i] && now != original[GUARD+i]) : (now != payload[i])) begin
+      now = peek(answering[0].job.addr + u64'(i));
+      if (port.rsp_err ? (now != answering[0].payload[i] && now != answering[0].original[GUARD+i])
+                       : (now != answering[0].payload[i])) begin
         fail($sformatf(
-             "%s: byte %0d is %h, wrote %h, was %h", name, i, now, payload[i], original[GUARD+i]));
+             "%s: byte %0d is %h, wrote %h, was %h",
+             name,
+             i,
+             now,
+             answering[0].payload[i],
+             answering[0].original[GUARD+i]
+             ));
         failed = 1'b1;
       end
     end
@@ -107,97 +143,108 @@ module ptd_dma_tb_wr_client
     // Guard bytes on both sides
     for (int i = 0; i < GUARD && !failed; i++) begin
       if (peek(
-              job.addr - u64'(GUARD) + u64'(i)
-          ) != original[i] || peek(
-              job.addr + u64'(job.len) + u64'(i)
-          ) != original[GUARD+job.len+i]) begin
+              answering[0].job.addr - u64'(GUARD) + u64'(i)
+          ) != answering[0].original[i] || peek(
+              answering[0].job.addr + u64'(answering[0].job.len) + u64'(i)
+          ) != answering[0].original[GUARD+answering[0].job.len+i]) begin
         fail($sformatf("%s: guard byte %0d changed", name, i));
         failed = 1'b1;
       end
     end
 
     if (port.rsp_err) begin
+      range_t range;
+      range.addr = answering[0].job.addr;
+      range.len  = answering[0].job.len;
+      closed_writes[CLIENT].push_back(range);
       wr_failed++;
     end else begin
       range_t range;
-      range.addr = job.addr;
-      range.len  = job.len;
+      range.addr = answering[0].job.addr;
+      range.len  = answering[0].job.len;
       written.push_back(range);
-      wr_bytes += job.len;
+      wr_bytes += answering[0].job.len;
     end
   endtask
 
   task automatic finish();
-    state              = IDLE;
-    wr_active[CLIENT]  = 1'b0;
-    open_write[CLIENT] = 1'b0;
+    write_t write;
+    write = answering.pop_front();
     wr_done[CLIENT]++;
-    port.rsp_ready <= 1'b0;
-    if (job.expect_resp != RESP_OKAY) begin
-      drop_windows(beat_floor(job.addr), beat_ceil(job.addr + u64'(job.len)));
+    drop_range(open_writes[CLIENT], write.job.addr);
+    if (write.job.expect_resp != RESP_OKAY) begin
+      drop_windows(beat_floor(write.job.addr), beat_ceil(write.job.addr + u64'(write.job.len)));
     end
+  endtask
+
+  task automatic abandon(u64 addr, int unsigned len);
+    drop_range(open_writes[CLIENT], addr);
+    drop_windows(beat_floor(addr), beat_ceil(addr + u64'(len)));
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      // Reset abandons the transfer in flight
+      // Reset abandons every transfer in flight
       if (!in_reset) begin
-        if (state != IDLE) begin
-          drop_windows(beat_floor(job.addr), beat_ceil(job.addr + u64'(job.len)));
-        end
-        state              = IDLE;
-        wr_active[CLIENT]  = 1'b0;
-        open_write[CLIENT] = 1'b0;
-        in_reset           = 1'b1;
+        foreach (sending[i]) abandon(sending[i].job.addr, sending[i].job.len);
+        foreach (answering[i]) abandon(answering[i].job.addr, answering[i].job.len);
+        if (requesting) abandon(request.job.addr, request.job.len);
+        sending.delete();
+        answering.delete();
+        requesting = 1'b0;
+        sent       = 0;
+        in_reset   = 1'b1;
         port.req_valid  <= 1'b0;
         port.data_valid <= 1'b0;
         port.rsp_ready  <= 1'b0;
       end
-      if (hold_in_reset && state == IDLE && wr_jobs[CLIENT].size() != 0) begin
+      if (hold_in_reset && !requesting && may_present()) begin
         present(wr_jobs[CLIENT].pop_front());
       end
+      update_active();
     end else begin
       in_reset = 1'b0;
-      case (state)
-        IDLE: begin
-          if (wr_jobs[CLIENT].size() != 0) begin
-            present(wr_jobs[CLIENT].pop_front());
-          end
+
+      // Request port
+      if (requesting && port.req_valid && port.req_ready) begin
+        wr_accept_cycle[CLIENT] = cycle;
+        sending.push_back(request);
+        if (sending.size() + answering.size() > wr_peak_inflight[CLIENT]) begin
+          wr_peak_inflight[CLIENT] = sending.size() + answering.size();
         end
-        REQUEST: begin
-          if (port.req_valid && port.req_ready) begin
-            wr_accept_cycle[CLIENT] = cycle;
-            state = SEND;
-            port.req_valid <= 1'b0;
-            if (!port.data_valid) begin
-              offer_beat();
-            end
-          end
+        requesting = 1'b0;
+        port.req_valid <= 1'b0;
+      end
+      if (!requesting && may_present() && chance(request_pct)) begin
+        present(wr_jobs[CLIENT].pop_front());
+      end
+
+      // Data port
+      if (port.data_valid && port.data_ready) begin
+        if (wr_beats[CLIENT] == 0) wr_first_cycle[CLIENT] = cycle;
+        wr_last_cycle[CLIENT] = cycle;
+        wr_beats[CLIENT]++;
+        sent++;
+        if (sent == sending[0].beats) begin
+          answering.push_back(sending.pop_front());
+          sent = 0;
         end
-        SEND: begin
-          if (port.data_valid && port.data_ready) begin
-            sent++;
-            if (sent == beats) begin
-              state = RESPOND;
-              port.data_valid <= 1'b0;
-              port.rsp_ready  <= chance(job.ready_pct);
-            end else begin
-              offer_beat();
-            end
-          end else if (!port.data_valid) begin
-            offer_beat();
-          end
+        offer_beat();
+      end else if (!port.data_valid) begin
+        offer_beat();
+      end
+
+      // Response port
+      if (port.rsp_valid && port.rsp_ready) begin
+        if (answering.size() == 0) begin
+          fail($sformatf("write client %0d: response with no transfer sent", CLIENT));
+        end else begin
+          check_memory();
+          finish();
         end
-        RESPOND: begin
-          if (port.rsp_valid && port.rsp_ready) begin
-            check_memory();
-            finish();
-          end else begin
-            port.rsp_ready <= chance(job.ready_pct);
-          end
-        end
-        default: state = IDLE;
-      endcase
+      end
+      port.rsp_ready <= chance(answering.size() != 0 ? answering[0].job.ready_pct : 100);
+      update_active();
     end
   end
 
