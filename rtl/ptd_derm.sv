@@ -167,34 +167,42 @@ module ptd_derm
   // HARQ read
   // ===========================================================================
   // Combining starts at the unit that holds K0, so the old buffer is read in
-  // two transfers: from that unit to the end, then from zero up to it.
+  // two transfers: from that unit to the end, then from zero up to it. The
+  // second is requested as soon as the first is accepted.
   rd_state_e harq_state_q;
-  logic harq_second_q;
   logic harq_fire;
   logic harq_all_done;
   beat_t harq_window;
   logic [HARQ_COUNT_W-1:0] harq_avail;
   logic [BEAT_OFS_W:0] harq_consume;
 
-  assign harq_all_done = !combine || (harq_state_q == RD_DONE && (harq_second_q || start_pos == '0));
+  assign harq_all_done = !combine || (harq_state_q == RD_DONE);
   assign harq_fire = harq_rd.data_valid && harq_rd.data_ready;
 
   generate
     if (HARQ_EN) begin : g_harq_rd
       ncb_t ncb;
       logic harq_buf_ready;
+      logic harq_second_q;
+      logic harq_accept;
+      logic harq_end;
+      logic [1:0] harq_open_q;
 
       assign ncb = ncb_of(job_q.k, job_q.memory);
       assign harq_rd.req_valid = (harq_state_q == RD_REQ);
       assign harq_rd.req_addr   = harq_second_q ? job_q.harq_addr : job_q.harq_addr + addr_t'(start_pos);
       assign harq_rd.req_len = harq_second_q ? dma_len_t'(start_pos) : dma_len_t'(ncb - start_pos);
-      assign harq_rd.data_ready = (harq_state_q == RD_DATA) && (abort || harq_buf_ready);
+      assign harq_rd.data_ready = (harq_open_q != '0) && (abort || harq_buf_ready);
+      assign harq_accept = harq_rd.req_valid && harq_rd.req_ready;
+      assign harq_end = harq_fire && harq_rd.data_last;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           harq_state_q  <= RD_IDLE;
           harq_second_q <= 1'b0;
+          harq_open_q   <= '0;
         end else begin
+          harq_open_q <= harq_open_q + 2'(harq_accept) - 2'(harq_end);
           unique case (harq_state_q)
             RD_IDLE: begin
               if (state_q == ST_SETUP && setup_done && combine && !read_err) begin
@@ -204,17 +212,16 @@ module ptd_derm
             end
             RD_REQ: begin
               if (harq_rd.req_ready) begin
-                harq_state_q <= RD_DATA;
+                if (!harq_second_q && start_pos != '0) begin
+                  harq_second_q <= 1'b1;
+                end else begin
+                  harq_state_q <= RD_DATA;
+                end
               end
             end
             RD_DATA: begin
-              if (harq_fire && harq_rd.data_last) begin
-                if (!harq_second_q && start_pos != '0 && !harq_rd.data_err && !abort) begin
-                  harq_state_q  <= RD_REQ;
-                  harq_second_q <= 1'b1;
-                end else begin
-                  harq_state_q <= RD_DONE;
-                end
+              if (harq_end && harq_open_q == 2'd1) begin
+                harq_state_q <= RD_DONE;
               end
             end
             default: begin
@@ -232,7 +239,7 @@ module ptd_derm
           .clk     (clk),
           .rst_n   (rst_n),
           .flush   (setup_start || abort),
-          .in_valid(harq_rd.data_valid && (harq_state_q == RD_DATA) && !harq_rd.data_err),
+          .in_valid(harq_rd.data_valid && (harq_open_q != '0) && !harq_rd.data_err),
           .in_ready(harq_buf_ready),
           .in_data (harq_rd.data),
           .in_bytes(harq_rd.data_bytes),
@@ -246,7 +253,6 @@ module ptd_derm
       assign harq_rd.req_len    = '0;
       assign harq_rd.data_ready = 1'b1;
       assign harq_state_q       = RD_IDLE;
-      assign harq_second_q      = 1'b0;
       assign harq_window        = '0;
       assign harq_avail         = '0;
     end

@@ -115,25 +115,22 @@ module ptd_derm_chk
   ))
   else $error("derm: HARQ write beat dropped or changed before ready");
 
-  // One transfer at a time per read client
-  logic in_open_q;
-  logic harq_open_q;
+  // One input transfer at a time, and at most the two HARQ transfers of a job
+  logic       in_open_q;
+  logic [1:0] harq_open_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_open_q   <= 1'b0;
-      harq_open_q <= 1'b0;
+      harq_open_q <= '0;
     end else begin
       if (in_req_valid && in_req_ready) begin
         in_open_q <= 1'b1;
       end else if (in_data_valid && in_data_ready && in_data_last) begin
         in_open_q <= 1'b0;
       end
-      if (harq_req_valid && harq_req_ready) begin
-        harq_open_q <= 1'b1;
-      end else if (harq_data_valid && harq_data_ready && harq_data_last) begin
-        harq_open_q <= 1'b0;
-      end
+      harq_open_q <= harq_open_q + 2'(harq_req_valid && harq_req_ready)
+                   - 2'(harq_data_valid && harq_data_ready && harq_data_last);
     end
   end
 
@@ -141,9 +138,9 @@ module ptd_derm_chk
   assert property (in_open_q |-> !in_req_valid)
   else $error("derm: second input read before the first ended");
 
-  a_harq_one :
-  assert property (harq_open_q |-> !harq_req_valid)
-  else $error("derm: second HARQ read before the first ended");
+  a_harq_two :
+  assert property (harq_req_valid |-> harq_open_q < 2'd2)
+  else $error("derm: third HARQ read before the first ended");
 
   // ===========================================================================
   // Channel-store ownership
