@@ -99,11 +99,12 @@ further burst of that transfer is issued. Its read bursts that were already
 issued are accepted to their last beat and their data is discarded. Its write
 bursts that were already issued carry all their W beats, and the bytes of
 such a burst are written when the burst itself succeeds. Bytes that no issued
-burst covers are not written. A later read transfer of the same ID can be
-issued while bursts of the failed one are outstanding. A later write
-transfer of the same ID is issued only after every issued burst of the failed
-one has its response. Transfers of other IDs are not affected. What the
-error does to the job is given in section 12.
+burst covers are not written. Later transfers of the same ID and transfers of
+other IDs complete normally. A later read transfer of the same ID can be
+issued while bursts of the failed one are outstanding. If the error arrives
+before the last burst of a failed write transfer has been issued, later write
+transfers of the same ID start only after every issued burst of the failed
+one has its response. What the error does to the job is given in section 12.
 
 Each client of the manager has its own ID, listed in the table below.
 Responses must return in order within one ID and can be reordered across IDs.
