@@ -1275,6 +1275,10 @@ module ptd_tb_tests
     for (int i = 0; i < 4; i++) void'(post_plain(0, 32'h9E_0010 + i));
     u_drv.doorbell(0);
     u_drv.wait_prod(8, JOB_TIMEOUT);
+
+    // TIMER can still be set from the first four records, so wait out the
+    // timeout before polling to be sure that its condition holds again.
+    idle(TIMEOUT);
     do begin
       idle(32);
       u_axil.read_ok(R_IRQ_STATUS, status);
