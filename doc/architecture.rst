@@ -64,13 +64,9 @@ last write of the current job has landed. Every resource is released when the
 token leaves the stage that holds it, whatever the job's status.
 
 Encode jobs take their own path through ``ptd_encoder`` and
-``ptd_rate_match``, in four overlapping stages (input load, encode, rate
-match, write). The input bits and the circular buffer are double-buffered, and
-two copies of the input bits, banked by address mod 8, serve the 16 lanes of
-the second constituent without conflict for every K. The rate matcher scans
-64 positions per cycle. Completions of both paths meet in the job queue, which
-writes the records to the shared completion ring in the order the tokens
-return.
+``ptd_rate_match`` (section 7), where several jobs are in flight at once.
+Completions of both paths meet in the job queue, which writes the records to
+the shared completion ring in the order the tokens return.
 
 3. Register file and job queue
 ==============================
@@ -182,7 +178,178 @@ decisions at 64 bits per cycle while the next half-iteration runs. A
 hard-decision set handed to the output stage stays reserved until the output
 stage has read it.
 
-7. Memories
+7. Encoder
+==========
+
+7.1 Pipeline
+------------
+
+``ptd_encoder`` and ``ptd_rate_match`` form a pipeline of five stages, each
+working on its own job: input read, encode, rate match, output write and
+response wait. A stage takes its next job in the cycle after it hands on the
+last one, or for QPP encodes on the same clock edge, so nothing drains
+between jobs. The input of job n+1 is read while job n is encoded and job n-1
+is rate matched and written, and the write responses of several earlier jobs
+can still be outstanding.
+
+Jobs wait in 16 token slots in arrival order. Each stage keeps its own
+pointer into the slots and moves it when it hands the job on, so encode jobs
+keep their ring order without a reorder buffer. A job whose status is not OK
+passes every stage without work. After its last output beat a job moves from
+the slots to an eight-entry completion queue, which keeps only the fields of
+its record, until its write response has returned.
+
+The stages and what each one holds are listed below.
+
+=============  ===================  ==============================================
+Stage          Module               Holds
+=============  ===================  ==============================================
+Input read     ``ptd_enc_load``     Input-ring rows, up to 8 reads in flight
+Encode         ``ptd_enc_core``     Prepared QPP start values, one lane context
+Rate match     ``ptd_rate_match``   Circular-buffer words up to the last read
+Output write   ``ptd_enc_write``    Output beat queue, the write being filled
+Response wait  ``ptd_enc_write``    Completion-queue entry, up to 8 writes
+=============  ===================  ==============================================
+
+7.2 Input read
+--------------
+
+The input bits sit in a ring of 64 rows of 256 bits, kept once in natural
+order and twice split into eight banks by bit address mod 8. A job of K bits
+takes ceil(K/256) consecutive rows, modulo 64, from a base row that travels
+in its token. Rows are taken when the read is requested and given back in job
+order when the job passes the encode stage: after the lanes have read its
+last group, or, for a job whose read failed, when the encode stage skips it.
+A skip waits until the lanes are idle, so the rows of every earlier job are
+back first. A job at K = 504 takes 2 rows and one at K = 6,144 takes 24, so
+the ring holds up to 32 small jobs or two large ones and a third being read.
+
+A read is requested as soon as the job's rows are free and fewer than 8 reads
+are in flight, whatever the state of earlier reads. A table-mode job requests
+its table (2K bytes) directly after its input. A queue of 8 entries keeps the
+kind and base row of each request in request order, and the receive side pops
+it at each last beat, because the DMA returns a client's data in request
+order. Input beats are written to the job's rows. Table beats go to the
+lanes, which take them only while that job is encoded, and the table beats of
+a job whose input read failed are dropped. An input-read error gives the job
+DMA_ERR and touches no other read.
+
+The QPP lane start values (``ptd_enc_prep``, 28 cycles) are computed for the
+next job to be encoded while the current one runs.
+
+7.3 Encode
+----------
+
+The lanes issue one group of 16 steps per cycle. When the last group of a
+QPP job is issued and the next job is QPP and ready (input loaded, start
+values prepared, circular-buffer words free), the lanes load the next job on
+the same clock edge. Readiness is decided from registers one cycle earlier,
+which is safe because every resource it counts can only grow until the encode
+stage takes it. A table-mode job starts only in idle lanes and keeps the next
+job waiting until its own last group has left, because its duplicate map and
+outcome flags belong to it alone.
+
+Each started job takes one of four contexts, which hold its trellis tables,
+memory and circular-buffer bases until its last group has reached the buffer,
+because up to three jobs can be in the lanes and constituent encoders at
+once. The constituent encoders compute the tail bits from the state after the
+last group in the cycle that produces its parity, and the systematic bits are
+delayed to meet their parity, so a group reaches the circular buffer whole
+with its tail.
+
+A table-read error ends the job early. The lanes issue one empty last group
+in place of the remaining ones, so the job closes its circular-buffer words
+and frees its rows in order, and the job completes with DMA_ERR and transfer
+code 3 (table read). Jobs queued behind it run normally.
+
+The circular buffer is a systematic RAM of 256 words and a parity RAM of 512
+words of 64 positions, both used as rings. A job takes ceil((K + 2m)/64)
+systematic words and floor((3K + 4m - 1)/64) - floor((K + 2m)/64) + 1 parity
+words from its own bases, which travel in its token. Words are taken when the
+encode starts and given back in job order when the rate matcher stops reading
+the job. A job at K = 504 takes 8 and 17 words and one at K = 6,144 takes 97
+and 193. The last group and its tail can complete two words in one cycle, so
+each RAM is written through a four-entry queue, which never holds more than
+three. The encode stage of a job ends when both of its last words are
+written.
+
+7.4 Rate match
+--------------
+
+The rate-match parameters (``ptd_rm_setup``, 15 cycles) are computed at most
+two jobs ahead into one of two sets. The scan reads one word of 64 positions
+per cycle from k0 on and wraps after the word that holds Ncb - 1. The
+transmit mask of a word depends only on its position, so it is formed and
+counted in the two cycles after the read is issued, against the bits still to
+send. The scan stops there, at most two words past the last needed one, and
+drops those words. The next job's scan starts two cycles later and its
+circular-buffer words are given back at the stop, so the rate matcher spends
+W + 3 cycles on a job of W words. The compaction and packing behind it run
+without a gap between jobs, and each job ends with its own zero-padded last
+beat.
+
+7.5 Output write
+----------------
+
+The write of a job is requested when its rate matching starts, and its beats
+leave the 64-entry output queue in order. After the last beat the job moves
+to the completion queue and the next job's write can be requested at once.
+Responses return in request order and are matched to completion-queue entries
+in order. An entry of a job that wrote nothing needs no response and leaves
+in order behind earlier entries. A write error gives that job DMA_ERR, and
+writes already requested for later jobs complete normally.
+
+7.6 Budget
+----------
+
+The cycles each stage spends on a job in steady state are listed below, with
+G = ceil(K/16) groups and W the words the rate matcher scans. The K = 504 and
+E = 6,468 runs send one parity bit in 32 from k0 = 0.
+
+=============  ================  ======  ========  ========  =======
+Stage          Cycles per job    K=504   E=30,720  E=18,444  E=6,468
+=============  ================  ======  ========  ========  =======
+Input read     K/256 beats       2       24        24        24
+Encode         G                 32      384       384       384
+Rate match     W + 3             22      483       292       258
+Output write   1 + E/256 beats   4       121       74        27
+Rate           E / largest       16.59   63.6      48.0      16.84
+=============  ================  ======  ========  ========  =======
+
+The encoder alone therefore reaches 16.59 bits per cycle at K = 504, which
+leaves 1.19 cycles per 33.2-cycle job for everything outside it, and 16.84 at
+E = 6,468. One empty cycle at each job switch would still give 16.09 at
+K = 504, two would give 15.6, so the chained start is needed. Behind a
+200-cycle memory a K = 504 stream keeps about 7 input reads and 7 output
+writes in flight (about 215 cycles of round trip over 33 cycles per job),
+against 8 transfer slots of each DMA encoder client.
+
+7.7 Buffers
+-----------
+
+The buffers of the transmit path are listed below. The arrays over 4,096 bits
+are ``ptd_ram_1r1w`` instances on fakeregfile macros. The overlap uses the
+input and circular-buffer arrays of the earlier double-buffered design as
+rings, so it adds no RAM, where a third circular-buffer half would have added
+24 kbit.
+
+=====================  ==================  ========  ===================
+Buffer                 Organization        Bits      Macros
+=====================  ==================  ========  ===================
+Input, natural order   64 x 256            16,384    4 x 64x64
+Input, bank copies     2 x 8 x 64 x 32     32,768    16 x 64x64
+Circular buffer, sys   256 x 64            16,384    2 x 128x64
+Circular buffer, par   512 x 64            32,768    4 x 128x64
+Output beat queue      64 x 257            16,448    5 x 64x64
+Token slots            16 x about 300      4,800     flops
+Completion queue       8 x 62              496       flops
+Lane contexts          4 x 99              396       flops
+=====================  ==================  ========  ===================
+
+The RAM of the transmit path is 112 kbit, of which 96 kbit are the input and
+circular-buffer arrays.
+
+8. Memories
 ===========
 
 Arrays over 4,096 bits sit behind ``ptd_ram_sp`` and ``ptd_ram_1r1w``. In
@@ -191,7 +358,7 @@ tiled onto the ASAP7 fakeram7 (one port) and fakeregfile (one read, one write)
 macros, whose simulation models are in ``syn/models``. ``make test-ram``
 compares the tiled wrappers with the behavioural ones.
 
-8. Build options
+9. Build options
 ================
 
 ``ENCODER_EN``, ``HARQ_EN``, ``TABLE_EN`` and ``SOFT_OUT_EN`` each remove their

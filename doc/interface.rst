@@ -697,10 +697,39 @@ systematic bit x(i) (or x'(i)) = u and the tail parity z(K + i) (or
 z'(K + i)) = p. The circular buffer of section 8.2 is then transmitted as
 section 8.3 describes.
 
-Encode jobs overlap. The input of one job is loaded while the previous job is
-encoded and the one before it is rate matched and written, and both
-constituents run 16 steps per cycle for every K. The output rate target is 16
-bits per cycle over back-to-back jobs.
+Encode jobs overlap. The input of a job is read while earlier jobs are
+encoded, rate matched and written, and the output write of a job can be
+requested before the responses to the writes of earlier jobs have returned.
+Up to 8 input reads and 8 output writes of the encoder are in flight. Encode
+jobs complete in ring order, and the completion record of each job is written
+after the response to its own output write. Both constituents run 16 steps
+per cycle for every K, and a stream of encode jobs behind a 200-cycle memory
+sustains at least 16 output bits per cycle in steady state.
+
+The outcomes where encode jobs meet on one buffer, or where a transfer of one
+of them fails, are listed below.
+
+==========================================  ======================================
+Case                                        Outcome
+==========================================  ======================================
+Two encode jobs with overlapping output     The later job's bytes remain, because
+buffers                                     both writes use the encoder output
+                                            client in job order.
+An encode job reads a buffer that an        The order is free and the data read
+earlier encode job writes                   is undefined.
+The input read of a job fails               The job completes with DMA_ERR and
+                                            transfer code 4. Later jobs, whose
+                                            reads may already be in flight, run
+                                            normally.
+The table read of a table-mode job fails    The job's remaining groups are
+                                            skipped and it completes with DMA_ERR
+                                            and transfer code 3. Later jobs run
+                                            normally.
+The output write of a job fails             The job completes with DMA_ERR and
+                                            transfer code 11. Writes already
+                                            requested for later jobs complete
+                                            normally.
+==========================================  ======================================
 
 12. Errors and resources
 ========================
