@@ -41,6 +41,7 @@ rtl/ptd_dma_rd_idle.sv
 rtl/ptd_dma_wr.sv
 rtl/ptd_dma_wr_client.sv
 rtl/ptd_dma_wr_idle.sv
+rtl/ptd_enc_wqueue.sv
 rtl/ptd_enc_cbuf.sv
 rtl/ptd_enc_core.sv
 rtl/ptd_enc_inbuf.sv

@@ -5,7 +5,8 @@
 // Lanes 0 to 7 read bank copy 0 and lanes 8 to 15 copy 1, each lane in bank
 // pi mod 8. With QPP, pi(j) mod 8 follows j mod 8 and is a permutation of the
 // banks, so every group is served in one cycle. Table entries can collide and
-// a collision holds the group until every lane has been served.
+// a collision holds the group until every lane has been served. A QPP job can
+// start on the clock edge that issues the last group of the one before.
 module ptd_enc_lanes
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
@@ -14,28 +15,27 @@ module ptd_enc_lanes
     input logic rst_n,
 
     // job
-    input logic                      start,
-    input k_t                        k,
-    input ilv_mode_e                 ilv_mode,
-    input logic                      buffer,
-    input logic      [  GROUP_W-1:0] groups,
-    input logic                      half_last,
-    input addr_t                     table_addr,
-    input k_t        [ENC_LANES-1:0] pi_start,
-    input k_t        [ENC_LANES-1:0] step_start,
-    input k_t                        step_delta,
+    input  logic                      start,
+    input  k_t                        k,
+    input  ilv_mode_e                 ilv_mode,
+    input  in_addr_t                  base,
+    input  ctx_t                      ctx,
+    input  logic      [  GROUP_W-1:0] groups,
+    input  logic                      half_last,
+    input  k_t        [ENC_LANES-1:0] pi_start,
+    input  k_t        [ENC_LANES-1:0] step_start,
+    input  k_t                        step_delta,
+    output logic                      idle,
+    output logic                      finishing,
+    output logic                      rows_done,
 
     // table stream
-    output logic           tbl_req_valid,
-    input  logic           tbl_req_ready,
-    output addr_t          tbl_req_addr,
-    output dma_len_t       tbl_req_len,
-    input  logic           tbl_data_valid,
-    output logic           tbl_data_ready,
-    input  beat_t          tbl_data,
-    input  logic           tbl_data_last,
-    input  logic           tbl_data_err,
-    input  logic     [1:0] tbl_data_resp,
+    input  logic        tbl_data_valid,
+    output logic        tbl_data_ready,
+    input  beat_t       tbl_data,
+    input  logic        tbl_data_last,
+    input  logic        tbl_data_err,
+    input  logic  [1:0] tbl_data_resp,
 
     // input buffer reads
     output logic                                                     nat_re,
@@ -50,6 +50,7 @@ module ptd_enc_lanes
     output logic                 grp_first,
     output logic                 grp_last,
     output logic                 grp_half,
+    output ctx_t                 grp_ctx,
     output logic [ENC_LANES-1:0] grp_natural,
     output logic [ENC_LANES-1:0] grp_permuted,
 
@@ -64,12 +65,6 @@ module ptd_enc_lanes
   localparam int unsigned SEEN_ROW_W = $clog2(SEEN_ROWS);
   localparam int unsigned KEY_W = IN_BANK_W + 1;
 
-  typedef enum logic [1:0] {
-    TBL_IDLE,
-    TBL_REQ,
-    TBL_STREAM
-  } tbl_state_e;
-
   function automatic k_t mod_add(input k_t a, input k_t b, input k_t modulus);
     logic [K_W:0] sum;
     sum = {1'b0, a} + {1'b0, b};
@@ -79,59 +74,48 @@ module ptd_enc_lanes
   // ===========================================================================
   // Job registers
   // ===========================================================================
-  k_t                 job_k;
-  logic               job_table;
-  logic               job_buffer;
-  logic [GROUP_W-1:0] job_groups;
-  logic               job_half_last;
-  k_t                 job_delta;
+  k_t                     job_k;
+  logic                   job_table;
+  in_addr_t               job_base;
+  ctx_t                   job_ctx;
+  logic     [GROUP_W-1:0] job_groups;
+  logic                   job_half_last;
+  k_t                     job_delta;
+  logic                   table_open;
+  logic                   outcome_pending;
 
   always_ff @(posedge clk) begin
     if (start) begin
       job_k         <= k;
-      job_table     <= ilv_mode == ILV_TABLE;
-      job_buffer    <= buffer;
+      job_base      <= base;
+      job_ctx       <= ctx;
       job_groups    <= groups;
       job_half_last <= half_last;
       job_delta     <= step_delta;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_table <= 1'b0;
+    end else if (start) begin
+      job_table <= ilv_mode == ILV_TABLE;
+    end
+  end
+
   // ===========================================================================
   // Table stream
   // ===========================================================================
-  // A two-entry queue keeps tbl_data_ready a register output
-  tbl_state_e            tbl_state;
-  beat_t      [1:0]      queue_data;
-  logic       [1:0]      queue_err;
-  logic       [1:0][1:0] queue_resp;
-  logic       [1:0]      queue_count;
-  logic                  queue_push;
-  logic                  queue_pop;
+  // Beats are taken only for a table job in the lanes
+  beat_t [1:0]      queue_data;
+  logic  [1:0]      queue_err;
+  logic  [1:0][1:0] queue_resp;
+  logic  [1:0]      queue_count;
+  logic             queue_push;
+  logic             queue_pop;
 
-  assign tbl_req_valid  = tbl_state == TBL_REQ;
-  assign tbl_data_ready = tbl_state == TBL_STREAM && queue_count != 2'd2;
+  assign tbl_data_ready = table_open && queue_count != 2'd2;
   assign queue_push     = tbl_data_valid && tbl_data_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tbl_state <= TBL_IDLE;
-    end else begin
-      unique case (tbl_state)
-        TBL_IDLE:   if (start && ilv_mode == ILV_TABLE) tbl_state <= TBL_REQ;
-        TBL_REQ:    if (tbl_req_ready) tbl_state <= TBL_STREAM;
-        TBL_STREAM: if (queue_push && tbl_data_last) tbl_state <= TBL_IDLE;
-        default:    tbl_state <= TBL_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      tbl_req_addr <= table_addr;
-      tbl_req_len  <= dma_len_t'({k, 1'b0});
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -182,6 +166,9 @@ module ptd_enc_lanes
 
   assign group_is_last = group == job_groups - 1'b1;
   assign group_done = active && loaded && (pending & ~grant) == '0;
+  assign finishing = group_done && group_is_last && !job_table;
+  assign rows_done = group_done && group_is_last;
+  assign idle = !active && !outcome_pending;
   assign next_group = group_done ? group + 1'b1 : group;
   assign next_lanes    = (next_group == job_groups - 1'b1 && job_half_last)
                        ? ENC_LANES'({HALF_LANES{1'b1}}) : '1;
@@ -208,20 +195,24 @@ module ptd_enc_lanes
       .blocked(blocked)
   );
 
-  assign grant = loaded ? pending & ~blocked : '0;
+  assign grant = (active && loaded) ? pending & ~blocked : '0;
 
+  // A failed table beat ends the job with one empty last group, so that the
+  // circular buffer still closes the job in order.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active <= 1'b0;
-      loaded <= 1'b0;
+      active     <= 1'b0;
+      loaded     <= 1'b0;
+      table_open <= 1'b0;
     end else if (start) begin
-      active <= 1'b1;
-      loaded <= ilv_mode == ILV_QPP;
+      active     <= 1'b1;
+      loaded     <= ilv_mode == ILV_QPP;
+      table_open <= ilv_mode == ILV_TABLE;
     end else begin
       if (group_done && group_is_last) active <= 1'b0;
-      if (take_beat && queue_err[0]) active <= 1'b0;
+      if (queue_push && tbl_data_last) table_open <= 1'b0;
       if (job_table) begin
-        if (take_beat) loaded <= !queue_err[0];
+        if (take_beat) loaded <= 1'b1;
         else if (group_done) loaded <= 1'b0;
       end
     end
@@ -236,7 +227,10 @@ module ptd_enc_lanes
     end else begin
       group <= next_group;
       if (job_table) begin
-        if (take_beat) begin
+        if (take_beat && queue_err[0]) begin
+          group   <= job_groups - 1'b1;
+          pending <= '0;
+        end else if (take_beat) begin
           for (int lane = 0; lane < ENC_LANES; lane++) begin
             lane_pi[lane] <= queue_data[0][lane*TABLE_ENTRY_W+:K_W];
           end
@@ -276,13 +270,13 @@ module ptd_enc_lanes
     for (int copy = 0; copy < IN_COPIES; copy++) begin
       for (int bank = 0; bank < IN_BANKS; bank++) begin
         bank_re[copy][bank]    = bank_grant[copy][bank];
-        bank_raddr[copy][bank] = {job_buffer, bank_pi[copy][bank][K_W-1-:IN_ROW_W]};
+        bank_raddr[copy][bank] = job_base + in_addr_t'(bank_pi[copy][bank][K_W-1-:IN_ROW_W]);
       end
     end
   end
 
   assign nat_re    = group_done;
-  assign nat_raddr = {job_buffer, group[NAT_SEL_W+:IN_ROW_W]};
+  assign nat_raddr = job_base + in_addr_t'(group[NAT_SEL_W+:IN_ROW_W]);
 
   // ===========================================================================
   // Data stage
@@ -296,6 +290,7 @@ module ptd_enc_lanes
   logic                                              first_q;
   logic                                              last_q;
   logic                                              half_q;
+  ctx_t                                              ctx_q;
   logic [ENC_LANES-1:0]                              collected;
   logic [ENC_LANES-1:0]                              permuted_now;
 
@@ -322,6 +317,7 @@ module ptd_enc_lanes
     first_q   <= group == '0;
     last_q    <= group_is_last;
     half_q    <= group_is_last && job_half_last;
+    ctx_q     <= job_ctx;
   end
 
   always_comb begin
@@ -337,7 +333,7 @@ module ptd_enc_lanes
   end
 
   always_ff @(posedge clk) begin
-    if (start || done_q) begin
+    if (!rst_n || done_q) begin
       collected <= '0;
     end else begin
       collected <= permuted_now;
@@ -357,6 +353,7 @@ module ptd_enc_lanes
       grp_first    <= first_q;
       grp_last     <= last_q;
       grp_half     <= half_q;
+      grp_ctx      <= ctx_q;
       grp_permuted <= permuted_now;
       grp_natural  <= nat_rdata[nat_sel_q*ENC_LANES+:ENC_LANES];
     end
@@ -414,32 +411,37 @@ module ptd_enc_lanes
   // ===========================================================================
   // Outcome
   // ===========================================================================
-  logic [1:0] drain;
+  // The outcome of a table job is held until its own last group has left, and
+  // the next job waits for it. The last group of the job before can still be
+  // in the data stage when a table job starts. QPP jobs leave every flag
+  // clear.
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tbl_failed <= 1'b0;
-      tbl_resp   <= RESP_OKAY;
-      tbl_bad    <= 1'b0;
-      drain      <= '0;
-      done       <= 1'b0;
+      tbl_failed      <= 1'b0;
+      tbl_resp        <= RESP_OKAY;
+      tbl_bad         <= 1'b0;
+      done            <= 1'b0;
+      outcome_pending <= 1'b0;
     end else begin
-      done  <= 1'b0;
-      drain <= {drain[0], 1'b0};
+      done <= 1'b0;
       if (start) begin
-        tbl_failed <= 1'b0;
-        tbl_resp   <= RESP_OKAY;
-        tbl_bad    <= 1'b0;
+        tbl_failed      <= 1'b0;
+        tbl_resp        <= RESP_OKAY;
+        tbl_bad         <= 1'b0;
+        outcome_pending <= ilv_mode == ILV_TABLE;
       end else begin
         if (take_beat && queue_err[0]) begin
           tbl_failed <= 1'b1;
           tbl_resp   <= queue_resp[0];
-          drain[0]   <= 1'b1;
         end
         if (take_beat && !queue_err[0] && (next_lanes & ~beat_in_range) != '0) tbl_bad <= 1'b1;
         if (repeat_found) tbl_bad <= 1'b1;
+        if (grp_valid && grp_last && grp_ctx == job_ctx && outcome_pending) begin
+          done            <= 1'b1;
+          outcome_pending <= 1'b0;
+        end
       end
-      if ((grp_valid && grp_last) || drain[1]) done <= 1'b1;
     end
   end
 

@@ -27,6 +27,20 @@ package ptd_enc_pkg;
   localparam int unsigned TABLE_ENTRY_W = 16;
 
   typedef logic [IN_ADDR_W-1:0] in_addr_t;
+  typedef logic [IN_ROW_W:0] in_rows_t;
+
+  // ===========================================================================
+  // Jobs in flight
+  // ===========================================================================
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned LOADS_MAX = 8;
+  localparam int unsigned DONE_DEPTH = 8;
+  localparam int unsigned CONTEXTS = 4;
+  localparam int unsigned CTX_W = $clog2(CONTEXTS);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [CTX_W-1:0] ctx_t;
 
   // ===========================================================================
   // Circular buffer storage
@@ -49,6 +63,29 @@ package ptd_enc_pkg;
 
   typedef logic [CB_WORD-1:0] cb_word_t;
   typedef logic [CB_WORD_W-1:0] cb_windex_t;
+  typedef logic [SYS_ADDR_W-1:0] sys_addr_t;
+  typedef logic [PAR_ADDR_W-1:0] par_addr_t;
+  typedef logic [SYS_ADDR_W:0] sys_count_t;
+  typedef logic [PAR_ADDR_W:0] par_count_t;
+
+  // Input rows, systematic words and parity words a job takes
+  function automatic in_rows_t in_rows_of(input k_t k);
+    return in_rows_t'((K_W + 1)'(k) + (K_W + 1)'(IN_BEAT_BITS - 1) >> $clog2(IN_BEAT_BITS));
+  endfunction
+
+  function automatic sys_count_t sys_words_of(input k_t k, input logic [1:0] memory);
+    logic [K_W:0] span;
+    span = (K_W + 1)'(k) + (K_W + 1)'({memory, 1'b0}) + (K_W + 1)'(CB_WORD - 1);
+    return sys_count_t'(span >> CB_OFS_W);
+  endfunction
+
+  function automatic par_count_t par_words_of(input k_t k, input logic [1:0] memory);
+    ncb_t last_pos;
+    ncb_t boundary;
+    last_pos = ncb_of(k, memory) - 1'b1;
+    boundary = ncb_t'(k) + ncb_t'({memory, 1'b0});
+    return par_count_t'((last_pos >> CB_OFS_W) - (boundary >> CB_OFS_W)) + 1'b1;
+  endfunction
 
   // ===========================================================================
   // Rate matching
@@ -137,6 +174,42 @@ package ptd_enc_pkg;
     job.out_addr     = token.out_addr;
     job.status       = token.status;
     job.err_field    = token.err_field;
+    return job;
+  endfunction
+
+  // Fields of a job kept until its completion record is handed on
+  typedef struct packed {
+    ring_e       ring;
+    ring_idx_t   ring_index;
+    logic [31:0] tag;
+    op_e         op;
+    status_e     status;
+    logic [7:0]  err_field;
+  } enc_done_t;
+
+  // Only the record fields of the token are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic enc_done_t done_of(input enc_job_t token);
+    enc_done_t entry;
+    entry.ring       = token.ring;
+    entry.ring_index = token.ring_index;
+    entry.tag        = token.tag;
+    entry.op         = token.op;
+    entry.status     = token.status;
+    entry.err_field  = token.err_field;
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic job_t job_of_done(input enc_done_t entry);
+    job_t job;
+    job            = '0;
+    job.ring       = entry.ring;
+    job.ring_index = entry.ring_index;
+    job.tag        = entry.tag;
+    job.op         = entry.op;
+    job.status     = entry.status;
+    job.err_field  = entry.err_field;
     return job;
   endfunction
 

@@ -2,8 +2,9 @@
 // ptd_enc_write.sv : output beat queue and encoder output writes
 // =============================================================================
 
-// Beats of later jobs wait in the queue while a write waits for its response.
-// The rate matcher keeps running across the response latency.
+// Beats of later jobs wait in the beat queue while a write is filled. After
+// its last beat a job moves to the completion queue, where it waits for its
+// write response while the writes of later jobs go ahead.
 module ptd_enc_write
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
@@ -18,17 +19,15 @@ module ptd_enc_write
     output logic  room,
 
     // job
-    input  logic           start,
-    // Each stage reads only its own fields of the job token
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  enc_job_t       job,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic           idle,
-    output logic           rsp_done,
-    output logic           rsp_err,
-    output logic     [1:0] rsp_resp,
-    output logic           complete,
-    input  logic           complete_ready,
+    input  logic     start,
+    input  enc_job_t job,
+    output logic     idle,
+    output logic     leave,
+
+    // completed jobs in order
+    output logic      complete,
+    output enc_done_t complete_job,
+    input  logic      complete_ready,
 
     // DMA write client
     output logic           req_valid,
@@ -50,13 +49,18 @@ module ptd_enc_write
   localparam int unsigned ROOM_MARGIN = 8;
   localparam int unsigned ENTRY_W = AXI_DATA_W + 1;
 
-  typedef enum logic [2:0] {
+  localparam int unsigned DONE_W = $clog2(DONE_DEPTH);
+
+  typedef enum logic [1:0] {
     W_IDLE,
     W_REQ,
-    W_DATA,
-    W_RSP,
-    W_OUT
+    W_DATA
   } write_state_e;
+
+  typedef struct packed {
+    enc_done_t job;
+    logic      writes;
+  } done_entry_t;
 
   // ===========================================================================
   // Beat queue
@@ -126,17 +130,21 @@ module ptd_enc_write
   // ===========================================================================
   write_state_e state;
 
-  assign idle         = state == W_IDLE;
-  assign req_valid    = state == W_REQ;
-  assign data_valid   = state == W_DATA && head_count != '0;
-  assign data         = head[0][AXI_DATA_W-1:0];
-  assign data_last    = head[0][AXI_DATA_W];
-  assign pop          = data_valid && data_ready;
-  assign wr_rsp_ready = state == W_RSP;
-  assign rsp_done     = wr_rsp_valid && wr_rsp_ready;
-  assign rsp_err      = wr_rsp_err;
-  assign rsp_resp     = wr_rsp_resp;
-  assign complete     = state == W_OUT;
+  done_entry_t  done_push_entry;
+  logic         done_push;
+  logic         done_room;
+
+  assign idle = state == W_IDLE;
+  assign req_valid = state == W_REQ;
+  assign data_valid = state == W_DATA && head_count != '0;
+  assign data = head[0][AXI_DATA_W-1:0];
+  assign data_last = head[0][AXI_DATA_W];
+  assign pop = data_valid && data_ready;
+
+  // A failed job moves straight on and waits for no response
+  assign done_push = (state == W_IDLE && start && job.status != ST_OK && done_room)
+                  || (pop && data_last);
+  assign leave = done_push;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,12 +152,10 @@ module ptd_enc_write
     end else begin
       unique case (state)
         W_IDLE: begin
-          if (start) state <= (job.status == ST_OK) ? W_REQ : W_OUT;
+          if (start && job.status == ST_OK && done_room) state <= W_REQ;
         end
         W_REQ:   if (req_ready) state <= W_DATA;
-        W_DATA:  if (pop && data_last) state <= W_RSP;
-        W_RSP:   if (wr_rsp_valid) state <= W_OUT;
-        W_OUT:   if (complete_ready) state <= W_IDLE;
+        W_DATA:  if (pop && data_last) state <= W_IDLE;
         default: state <= W_IDLE;
       endcase
     end
@@ -157,8 +163,69 @@ module ptd_enc_write
 
   always_ff @(posedge clk) begin
     if (state == W_IDLE && start) begin
-      req_addr <= job.out_addr;
-      req_len  <= dma_len_t'(({1'b0, job.e} + (E_W + 1)'(7)) >> 3);
+      req_addr        <= job.out_addr;
+      req_len         <= dma_len_t'(({1'b0, job.e} + (E_W + 1)'(7)) >> 3);
+      done_push_entry <= '{job: done_of(job), writes: 1'b1};
+    end
+  end
+
+  // ===========================================================================
+  // Completion queue
+  // ===========================================================================
+  done_entry_t [DONE_DEPTH-1:0] done_queue;
+  logic        [    DONE_W-1:0] done_wr;
+  logic        [    DONE_W-1:0] done_rd;
+  logic        [      DONE_W:0] done_count;
+  logic                         done_pop;
+  done_entry_t                  done_head;
+  logic                         head_answered;
+  logic                         head_failed;
+  logic        [           1:0] head_resp;
+
+  assign done_room    = done_count != (DONE_W + 1)'(DONE_DEPTH);
+  assign done_head    = done_queue[done_rd];
+
+  // Responses return in request order, so the oldest writing entry takes each
+  assign wr_rsp_ready = done_count != '0 && done_head.writes && !head_answered;
+  assign complete     = done_count != '0 && (!done_head.writes || head_answered);
+  assign done_pop     = complete && complete_ready;
+
+  always_comb begin
+    complete_job = done_head.job;
+    if (head_failed) begin
+      complete_job.status    = ST_DMA_ERR;
+      complete_job.err_field = dma_detail(XFER_ENC_OUT, head_resp);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_wr       <= '0;
+      done_rd       <= '0;
+      done_count    <= '0;
+      head_answered <= 1'b0;
+      head_failed   <= 1'b0;
+      head_resp     <= RESP_OKAY;
+    end else begin
+      if (done_push) done_wr <= done_wr + 1'b1;
+      if (done_pop) done_rd <= done_rd + 1'b1;
+      done_count <= done_count + (DONE_W + 1)'(done_push) - (DONE_W + 1)'(done_pop);
+      if (done_pop) begin
+        head_answered <= 1'b0;
+        head_failed   <= 1'b0;
+      end else if (wr_rsp_valid && wr_rsp_ready) begin
+        head_answered <= 1'b1;
+        head_failed   <= wr_rsp_err;
+        head_resp     <= wr_rsp_resp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_push) begin
+      done_queue[done_wr] <= (state == W_IDLE) ?
+      '{job: done_of(job), writes: 1'b0}
+      : done_push_entry;
     end
   end
 

@@ -2,10 +2,10 @@
 // ptd_encoder.sv : pipelined turbo encoder and rate matcher
 // =============================================================================
 
-// Jobs wait in a ring of tokens in arrival order. Four stages (load, encode,
-// rate match, write) each work on their own job and pass it on by moving
-// their pointer, so up to four jobs are in progress at once. A job whose
-// status is not OK is passed through every stage without work.
+// Jobs wait in a ring of tokens in arrival order. Each stage works on its own
+// job and passes it on by moving its pointer, so a job's input is read while
+// earlier jobs are encoded, rate matched and written. A job whose status is
+// not OK is passed through every stage without work.
 module ptd_encoder
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
@@ -20,8 +20,6 @@ module ptd_encoder
     ptd_dma_wr_if.client out_wr
 );
 
-  localparam int unsigned SLOTS = 8;
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned PTR_W = SLOT_W + 1;
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -29,146 +27,162 @@ module ptd_encoder
   // ===========================================================================
   // Token ring
   // ===========================================================================
-  enc_job_t [SLOTS-1:0] slot;
-  ptr_t                 tail;
-  ptr_t                 load_ptr;
-  ptr_t                 code_ptr;
-  ptr_t                 rate_ptr;
-  ptr_t                 head;
-  logic                 accept;
+  enc_job_t  [SLOTS-1:0] slot;
+  in_addr_t  [SLOTS-1:0] slot_in_base;
+  in_rows_t  [SLOTS-1:0] slot_in_rows;
+  sys_addr_t [SLOTS-1:0] slot_sys_base;
+  par_addr_t [SLOTS-1:0] slot_par_base;
+  logic      [SLOTS-1:0] slot_words;
+  logic      [SLOTS-1:0] slot_skipped;
 
-  enc_job_t             load_job;
-  enc_job_t             code_job;
-  enc_job_t             rate_job;
-  enc_job_t             write_job;
+  ptr_t                  tail;
+  ptr_t                  issue_ptr;
+  ptr_t                  loaded_ptr;
+  ptr_t                  code_ptr;
+  ptr_t                  coded_ptr;
+  ptr_t                  setup_ptr;
+  ptr_t                  rate_ptr;
+  ptr_t                  head;
+  logic                  accept;
+
+  enc_job_t              issue_job;
+  enc_job_t              code_job;
+  enc_job_t              setup_job;
+  enc_job_t              rate_job;
+  enc_job_t              write_job;
 
   assign job_in.ready = (tail - head) != PTR_W'(SLOTS);
   assign accept       = job_in.valid && job_in.ready;
 
-  assign load_job     = slot[load_ptr[SLOT_W-1:0]];
+  assign issue_job    = slot[issue_ptr[SLOT_W-1:0]];
   assign code_job     = slot[code_ptr[SLOT_W-1:0]];
+  assign setup_job    = slot[setup_ptr[SLOT_W-1:0]];
   assign rate_job     = slot[rate_ptr[SLOT_W-1:0]];
   assign write_job    = slot[head[SLOT_W-1:0]];
 
   // ===========================================================================
-  // Stage hand-over
+  // Stage signals
   // ===========================================================================
-  logic       load_busy;
-  logic       load_skip;
-  logic       load_start;
-  logic       load_done;
-  logic       load_failed;
-  logic [1:0] load_resp;
+  logic             issue_take;
+  logic             issue_alloc;
+  in_addr_t         issue_base;
+  in_rows_t         issue_rows;
+  logic             loaded;
+  logic             loaded_failed;
+  logic       [1:0] loaded_resp;
+  logic             release_valid;
+  in_rows_t         release_rows;
 
-  logic       code_busy;
-  logic       code_skip;
-  logic       code_start;
-  logic       code_done;
-  logic       code_dma_failed;
-  logic [1:0] code_resp;
-  logic       code_bad;
-  logic       code_failed;
+  logic             prep_start;
+  logic             prep_done;
+  logic             prep_running;
+  logic             prep_valid;
+  ptr_t             prep_ptr;
 
-  logic       rate_busy;
-  logic       rate_skip;
-  logic       rate_start;
-  logic       rate_done;
+  logic             code_ready;
+  logic             code_start;
+  logic             code_skip;
+  logic             lanes_idle;
+  logic             lanes_finishing;
+  logic             lanes_rows_done;
+  in_rows_t         lanes_rows;
+  slot_t            lanes_slot;
+  logic             tbl_done;
+  logic             tbl_failed;
+  logic       [1:0] tbl_resp;
+  logic             tbl_bad;
 
-  logic       write_idle;
-  logic       write_start;
-  logic       write_rsp_done;
-  logic       write_rsp_err;
-  logic [1:0] write_rsp_resp;
-  logic       write_complete;
-  logic       write_leave;
+  logic             sys_close;
+  logic             par_close;
+  logic       [2:0] sys_closed;
+  logic       [2:0] par_closed;
+  logic             coded_leave;
 
-  // Buffer ownership
-  logic [1:0] in_held;
-  logic       in_wr_sel;
-  logic       in_rd_sel;
-  logic       staged;
-  logic       table_wait;
-  logic [1:0] cb_held;
-  logic       cb_wr_sel;
-  logic       cb_rd_sel;
-  logic       setup_busy;
-  logic [1:0] setup_ready;
+  logic             setup_start;
+  logic             setup_busy;
+  logic       [1:0] setup_ready;
+  logic             rate_start;
+  logic             rate_skip;
+  logic             rate_busy;
+  logic             rate_stop;
 
-  // The load stage waits after a table job until its encode stage has read
-  // the table, because both use the one read client.
-  assign load_skip = load_ptr != tail && !load_busy && load_job.status != ST_OK;
-  assign load_start = load_ptr != tail && !load_busy && load_job.status == ST_OK
-                   && !table_wait && !staged && in_held != 2'd2;
+  logic             write_idle;
+  logic             write_start;
+  logic             write_leave;
 
-  assign code_skip = code_ptr != load_ptr && !code_busy && code_job.status != ST_OK;
-  assign code_start = code_ptr != load_ptr && !code_busy && code_job.status == ST_OK
-                   && cb_held != 2'd2 && !setup_busy;
-  assign code_failed = code_dma_failed || code_bad;
+  // ===========================================================================
+  // Circular-buffer words
+  // ===========================================================================
+  sys_addr_t        sys_alloc;
+  par_addr_t        par_alloc;
+  sys_count_t       sys_free;
+  par_count_t       par_free;
+  sys_count_t       code_sys_words;
+  par_count_t       code_par_words;
+  logic             words_back;
+  sys_count_t       back_sys_words;
+  par_count_t       back_par_words;
 
-  assign rate_skip = rate_ptr != code_ptr && !rate_busy && rate_job.status != ST_OK;
-  assign rate_start = rate_ptr != code_ptr && !rate_busy && rate_job.status == ST_OK
-                   && setup_ready[cb_rd_sel];
+  assign code_sys_words = sys_words_of(code_job.k, code_job.memory);
+  assign code_par_words = par_words_of(code_job.k, code_job.memory);
+  assign back_sys_words = sys_words_of(rate_job.k, rate_job.memory);
+  assign back_par_words = par_words_of(rate_job.k, rate_job.memory);
 
-  // A write starts as soon as its job is being rate matched
-  assign write_start = write_idle && (head != rate_ptr || rate_busy);
-  assign write_leave = write_complete && job_out.ready;
+  // Words come back when the last needed word has been read, or when a job
+  // that failed after its encode passes the rate matcher
+  assign words_back = rate_stop || (rate_skip && slot_words[rate_ptr[SLOT_W-1:0]]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      sys_alloc <= '0;
+      par_alloc <= '0;
+      sys_free  <= sys_count_t'(SYS_DEPTH);
+      par_free  <= par_count_t'(PAR_DEPTH);
+    end else begin
+      if (code_start) begin
+        sys_alloc <= sys_alloc + sys_addr_t'(code_sys_words);
+        par_alloc <= par_alloc + par_addr_t'(code_par_words);
+      end
+      sys_free <= sys_free - (code_start ? code_sys_words : '0)
+                + (words_back ? back_sys_words : '0);
+      par_free <= par_free - (code_start ? code_par_words : '0)
+                + (words_back ? back_par_words : '0);
+    end
+  end
+
+  // ===========================================================================
+  // Pointers
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       tail       <= '0;
-      load_ptr   <= '0;
+      issue_ptr  <= '0;
+      loaded_ptr <= '0;
       code_ptr   <= '0;
+      coded_ptr  <= '0;
+      setup_ptr  <= '0;
       rate_ptr   <= '0;
       head       <= '0;
-      load_busy  <= 1'b0;
-      code_busy  <= 1'b0;
       rate_busy  <= 1'b0;
-      in_held    <= '0;
-      in_wr_sel  <= 1'b0;
-      in_rd_sel  <= 1'b0;
-      staged     <= 1'b0;
-      table_wait <= 1'b0;
-      cb_held    <= '0;
-      cb_wr_sel  <= 1'b0;
-      cb_rd_sel  <= 1'b0;
+      sys_closed <= '0;
+      par_closed <= '0;
+      lanes_rows <= '0;
     end else begin
       if (accept) tail <= tail + 1'b1;
-
-      // load
-      if (load_start) load_busy <= 1'b1;
-      if (load_done) load_busy <= 1'b0;
-      if (load_skip || load_done) load_ptr <= load_ptr + 1'b1;
-      if (load_done && !load_failed) begin
-        in_wr_sel <= !in_wr_sel;
-        staged    <= 1'b1;
-        if (load_job.ilv_mode == ILV_TABLE) table_wait <= 1'b1;
-      end
-      in_held <= in_held + 2'(load_start) - 2'(load_done && load_failed) - 2'(code_done);
-
-      // encode
-      if (code_start) begin
-        code_busy <= 1'b1;
-        staged    <= 1'b0;
-      end
-      if (code_done) begin
-        code_busy <= 1'b0;
-        in_rd_sel <= !in_rd_sel;
-        if (code_job.ilv_mode == ILV_TABLE) table_wait <= 1'b0;
-        if (!code_failed) cb_wr_sel <= !cb_wr_sel;
-      end
-      if (code_skip || code_done) code_ptr <= code_ptr + 1'b1;
-      cb_held <= cb_held + 2'(code_start) - 2'(code_done && code_failed) - 2'(rate_done);
-
-      // rate match
+      if (issue_take) issue_ptr <= issue_ptr + 1'b1;
+      if (loaded) loaded_ptr <= loaded_ptr + 1'b1;
+      if (code_start || code_skip) code_ptr <= code_ptr + 1'b1;
+      if (code_start) lanes_rows <= slot_in_rows[code_ptr[SLOT_W-1:0]];
+      if (coded_leave) coded_ptr <= coded_ptr + 1'b1;
+      if (setup_start) setup_ptr <= setup_ptr + 1'b1;
       if (rate_start) rate_busy <= 1'b1;
-      if (rate_done) begin
-        rate_busy <= 1'b0;
-        cb_rd_sel <= !cb_rd_sel;
-      end
-      if (rate_skip || rate_done) rate_ptr <= rate_ptr + 1'b1;
-
-      // write
+      if (rate_stop) rate_busy <= 1'b0;
+      if (rate_stop || rate_skip) rate_ptr <= rate_ptr + 1'b1;
       if (write_leave) head <= head + 1'b1;
+      sys_closed <= sys_closed + 3'(sys_close)
+                  - 3'(coded_leave && !slot_skipped[coded_ptr[SLOT_W-1:0]]);
+      par_closed <= par_closed + 3'(par_close)
+                  - 3'(coded_leave && !slot_skipped[coded_ptr[SLOT_W-1:0]]);
     end
   end
 
@@ -177,84 +191,88 @@ module ptd_encoder
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (accept) begin
-      slot[tail[SLOT_W-1:0]] <= enc_job_of(job_in.job);
+      slot[tail[SLOT_W-1:0]]         <= enc_job_of(job_in.job);
+      slot_in_rows[tail[SLOT_W-1:0]] <= '0;
+      slot_words[tail[SLOT_W-1:0]]   <= 1'b0;
+      slot_skipped[tail[SLOT_W-1:0]] <= 1'b0;
     end
-    if (load_done && load_failed) begin
-      slot[load_ptr[SLOT_W-1:0]].status    <= ST_DMA_ERR;
-      slot[load_ptr[SLOT_W-1:0]].err_field <= dma_detail(XFER_ENC_IN, load_resp);
+    if (issue_alloc) begin
+      slot_in_base[issue_ptr[SLOT_W-1:0]] <= issue_base;
+      slot_in_rows[issue_ptr[SLOT_W-1:0]] <= issue_rows;
     end
-    if (code_done && code_dma_failed) begin
-      slot[code_ptr[SLOT_W-1:0]].status    <= ST_DMA_ERR;
-      slot[code_ptr[SLOT_W-1:0]].err_field <= dma_detail(XFER_TABLE, code_resp);
-    end else if (code_done && code_bad) begin
-      slot[code_ptr[SLOT_W-1:0]].status    <= ST_BAD_TABLE;
-      slot[code_ptr[SLOT_W-1:0]].err_field <= '0;
+    if (loaded && loaded_failed) begin
+      slot[loaded_ptr[SLOT_W-1:0]].status    <= ST_DMA_ERR;
+      slot[loaded_ptr[SLOT_W-1:0]].err_field <= dma_detail(XFER_ENC_IN, loaded_resp);
     end
-    if (write_rsp_done && write_rsp_err) begin
-      slot[head[SLOT_W-1:0]].status    <= ST_DMA_ERR;
-      slot[head[SLOT_W-1:0]].err_field <= dma_detail(XFER_ENC_OUT, write_rsp_resp);
+    if (code_start) begin
+      slot_sys_base[code_ptr[SLOT_W-1:0]] <= sys_alloc;
+      slot_par_base[code_ptr[SLOT_W-1:0]] <= par_alloc;
+      slot_words[code_ptr[SLOT_W-1:0]]    <= 1'b1;
+    end
+    if (code_skip) slot_skipped[code_ptr[SLOT_W-1:0]] <= 1'b1;
+    if (tbl_done && tbl_failed) begin
+      slot[lanes_slot].status    <= ST_DMA_ERR;
+      slot[lanes_slot].err_field <= dma_detail(XFER_TABLE, tbl_resp);
+    end else if (tbl_done && tbl_bad) begin
+      slot[lanes_slot].status    <= ST_BAD_TABLE;
+      slot[lanes_slot].err_field <= '0;
     end
   end
 
-  assign job_out.valid = write_complete;
-  assign job_out.job   = job_of(write_job);
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+  logic           inbuf_we;
+  in_addr_t       inbuf_waddr;
+  beat_t          inbuf_wdata;
+  logic           tbl_valid;
+  logic           tbl_ready;
+  beat_t          tbl_data;
+  logic           tbl_last;
+  logic           tbl_err;
+  logic     [1:0] tbl_data_resp;
 
-  // ===========================================================================
-  // Read client, shared by the input and table reads
-  // ===========================================================================
-  logic     load_req_valid;
-  addr_t    load_req_addr;
-  dma_len_t load_req_len;
-  logic     load_data_ready;
-  logic     tbl_req_valid;
-  addr_t    tbl_req_addr;
-  dma_len_t tbl_req_len;
-  logic     tbl_data_ready;
-
-  assign in_rd.req_valid  = table_wait ? tbl_req_valid : load_req_valid;
-  assign in_rd.req_addr   = table_wait ? tbl_req_addr : load_req_addr;
-  assign in_rd.req_len    = table_wait ? tbl_req_len : load_req_len;
-  assign in_rd.data_ready = table_wait ? tbl_data_ready : load_data_ready;
-
-  // ===========================================================================
-  // Load stage
-  // ===========================================================================
-  logic                     inbuf_we;
-  in_addr_t                 inbuf_waddr;
-  beat_t                    inbuf_wdata;
-  k_t       [ENC_LANES-1:0] pi_start;
-  k_t       [ENC_LANES-1:0] step_start;
-  k_t                       step_delta;
+  // Rows come back in job order: after the last group's read, or at a skip
+  assign release_valid = lanes_rows_done || code_skip;
+  assign release_rows  = code_skip ? slot_in_rows[code_ptr[SLOT_W-1:0]] : lanes_rows;
 
   ptd_enc_load u_load (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (load_start),
-      .job       (load_job),
-      .buffer    (in_wr_sel),
-      .done      (load_done),
-      .failed    (load_failed),
-      .fail_resp (load_resp),
-      .req_valid (load_req_valid),
-      .req_ready (in_rd.req_ready && !table_wait),
-      .req_addr  (load_req_addr),
-      .req_len   (load_req_len),
-      .data_valid(in_rd.data_valid && !table_wait),
-      .data_ready(load_data_ready),
-      .data      (in_rd.data),
-      .data_last (in_rd.data_last),
-      .data_err  (in_rd.data_err),
-      .data_resp (in_rd.data_resp),
-      .buf_we    (inbuf_we),
-      .buf_waddr (inbuf_waddr),
-      .buf_wdata (inbuf_wdata),
-      .pi_start  (pi_start),
-      .step_start(step_start),
-      .step_delta(step_delta)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue_valid  (issue_ptr != tail),
+      .issue_job    (issue_job),
+      .issue_take   (issue_take),
+      .issue_alloc  (issue_alloc),
+      .issue_base   (issue_base),
+      .issue_rows   (issue_rows),
+      .loaded       (loaded),
+      .loaded_failed(loaded_failed),
+      .loaded_resp  (loaded_resp),
+      .release_valid(release_valid),
+      .release_rows (release_rows),
+      .req_valid    (in_rd.req_valid),
+      .req_ready    (in_rd.req_ready),
+      .req_addr     (in_rd.req_addr),
+      .req_len      (in_rd.req_len),
+      .data_valid   (in_rd.data_valid),
+      .data_ready   (in_rd.data_ready),
+      .data         (in_rd.data),
+      .data_last    (in_rd.data_last),
+      .data_err     (in_rd.data_err),
+      .data_resp    (in_rd.data_resp),
+      .buf_we       (inbuf_we),
+      .buf_waddr    (inbuf_waddr),
+      .buf_wdata    (inbuf_wdata),
+      .tbl_valid    (tbl_valid),
+      .tbl_ready    (tbl_ready),
+      .tbl_data     (tbl_data),
+      .tbl_last     (tbl_last),
+      .tbl_err      (tbl_err),
+      .tbl_resp     (tbl_data_resp)
   );
 
   // ===========================================================================
-  // Input buffer
+  // Input ring
   // ===========================================================================
   logic                                                     nat_re;
   in_addr_t                                                 nat_raddr;
@@ -277,130 +295,227 @@ module ptd_encoder
   );
 
   // ===========================================================================
+  // Lane set-up for the next job to encode
+  // ===========================================================================
+  k_t   [ENC_LANES-1:0] pi_start;
+  k_t   [ENC_LANES-1:0] step_start;
+  k_t                   step_delta;
+  logic                 code_needs_prep;
+
+  assign code_needs_prep = code_ptr != tail && code_job.status == ST_OK
+                        && code_job.ilv_mode == ILV_QPP;
+  assign prep_start = code_needs_prep && !prep_running && !(prep_valid && prep_ptr == code_ptr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prep_running <= 1'b0;
+      prep_valid   <= 1'b0;
+      prep_ptr     <= '0;
+    end else begin
+      if (prep_start) begin
+        prep_running <= 1'b1;
+        prep_valid   <= 1'b0;
+        prep_ptr     <= code_ptr;
+      end
+      if (prep_done) begin
+        prep_running <= 1'b0;
+        prep_valid   <= 1'b1;
+      end
+    end
+  end
+
+  ptd_enc_prep u_prep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (prep_start),
+      .k         (code_job.k),
+      .f1        (code_job.f1),
+      .f2        (code_job.f2),
+      .done      (prep_done),
+      .pi_start  (pi_start),
+      .step_start(step_start),
+      .step_delta(step_delta)
+  );
+
+  // ===========================================================================
   // Encode stage
   // ===========================================================================
-  logic                   sys_valid;
-  logic                   sys_half;
-  logic [  ENC_LANES-1:0] sys_bits;
-  logic                   par_valid;
-  logic                   par_half;
-  logic [2*ENC_LANES-1:0] par_bits;
-  logic                   tail_valid;
-  logic [  TAIL_BITS-1:0] tail_sys;
-  logic [  TAIL_BITS-1:0] tail_par;
-  logic                   flush_done;
+  // Readiness is registered and holds only while the pointer stays, because
+  // every resource it counts can only grow until this stage takes it.
+  logic code_ok_q;
+  logic code_qpp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_ready <= 1'b0;
+      code_ok_q  <= 1'b0;
+      code_qpp_q <= 1'b0;
+    end else begin
+      code_ready <= code_ptr != loaded_ptr && !code_start && !code_skip
+                 && (code_job.status != ST_OK
+                     || ((code_job.ilv_mode == ILV_TABLE || (prep_valid && prep_ptr == code_ptr))
+                         && sys_free >= code_sys_words && par_free >= code_par_words));
+      code_ok_q <= code_job.status == ST_OK;
+      code_qpp_q <= code_job.ilv_mode == ILV_QPP;
+    end
+  end
+
+  assign code_start = code_ready && code_ok_q && (lanes_idle || (lanes_finishing && code_qpp_q));
+  assign code_skip  = code_ready && !code_ok_q && lanes_idle;
+
+  always_ff @(posedge clk) begin
+    if (code_start) lanes_slot <= code_ptr[SLOT_W-1:0];
+  end
+
+  logic                        cb_valid;
+  logic                        cb_first;
+  logic                        cb_last;
+  logic                        cb_half;
+  logic      [  ENC_LANES-1:0] cb_sys_bits;
+  logic      [2*ENC_LANES-1:0] cb_par_bits;
+  logic      [  TAIL_BITS-1:0] cb_tail_sys;
+  logic      [  TAIL_BITS-1:0] cb_tail_par;
+  logic      [            1:0] cb_memory;
+  sys_addr_t                   cb_sys_base;
+  par_addr_t                   cb_par_base;
+  logic      [   CB_OFS_W-1:0] cb_boundary_ofs;
 
   ptd_enc_core u_core (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (code_start),
-      .job           (code_job),
-      .in_buffer     (in_rd_sel),
-      .pi_start      (pi_start),
-      .step_start    (step_start),
-      .step_delta    (step_delta),
-      .done          (code_done),
-      .tbl_failed    (code_dma_failed),
-      .tbl_resp      (code_resp),
-      .tbl_bad       (code_bad),
-      .tbl_req_valid (tbl_req_valid),
-      .tbl_req_ready (in_rd.req_ready && table_wait),
-      .tbl_req_addr  (tbl_req_addr),
-      .tbl_req_len   (tbl_req_len),
-      .tbl_data_valid(in_rd.data_valid && table_wait),
-      .tbl_data_ready(tbl_data_ready),
-      .tbl_data      (in_rd.data),
-      .tbl_data_last (in_rd.data_last),
-      .tbl_data_err  (in_rd.data_err),
-      .tbl_data_resp (in_rd.data_resp),
-      .nat_re        (nat_re),
-      .nat_raddr     (nat_raddr),
-      .nat_rdata     (nat_rdata),
-      .bank_re       (bank_re),
-      .bank_raddr    (bank_raddr),
-      .bank_rdata    (bank_rdata),
-      .sys_valid     (sys_valid),
-      .sys_half      (sys_half),
-      .sys_bits      (sys_bits),
-      .par_valid     (par_valid),
-      .par_half      (par_half),
-      .par_bits      (par_bits),
-      .tail_valid    (tail_valid),
-      .tail_sys      (tail_sys),
-      .tail_par      (tail_par),
-      .flush_done    (flush_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (code_start),
+      .job            (code_job),
+      .in_base        (slot_in_base[code_ptr[SLOT_W-1:0]]),
+      .sys_base       (sys_alloc),
+      .par_base       (par_alloc),
+      .pi_start       (pi_start),
+      .step_start     (step_start),
+      .step_delta     (step_delta),
+      .idle           (lanes_idle),
+      .finishing      (lanes_finishing),
+      .rows_done      (lanes_rows_done),
+      .tbl_done       (tbl_done),
+      .tbl_failed     (tbl_failed),
+      .tbl_resp       (tbl_resp),
+      .tbl_bad        (tbl_bad),
+      .tbl_data_valid (tbl_valid),
+      .tbl_data_ready (tbl_ready),
+      .tbl_data       (tbl_data),
+      .tbl_data_last  (tbl_last),
+      .tbl_data_err   (tbl_err),
+      .tbl_data_resp  (tbl_data_resp),
+      .nat_re         (nat_re),
+      .nat_raddr      (nat_raddr),
+      .nat_rdata      (nat_rdata),
+      .bank_re        (bank_re),
+      .bank_raddr     (bank_raddr),
+      .bank_rdata     (bank_rdata),
+      .cb_valid       (cb_valid),
+      .cb_first       (cb_first),
+      .cb_last        (cb_last),
+      .cb_half        (cb_half),
+      .cb_sys_bits    (cb_sys_bits),
+      .cb_par_bits    (cb_par_bits),
+      .cb_tail_sys    (cb_tail_sys),
+      .cb_tail_par    (cb_tail_par),
+      .cb_memory      (cb_memory),
+      .cb_sys_base    (cb_sys_base),
+      .cb_par_base    (cb_par_base),
+      .cb_boundary_ofs(cb_boundary_ofs)
   );
+
+  // A job leaves the encode stage when both its last words are written
+  assign coded_leave = coded_ptr != code_ptr
+                    && (slot_skipped[coded_ptr[SLOT_W-1:0]]
+                        || (sys_closed != '0 && par_closed != '0));
 
   // ===========================================================================
   // Circular buffer
   // ===========================================================================
-  logic                      sys_re;
-  logic     [SYS_ADDR_W-1:0] sys_raddr;
-  cb_word_t                  sys_rdata;
-  logic                      par_re;
-  logic     [PAR_ADDR_W-1:0] par_raddr;
-  cb_word_t                  par_rdata;
+  logic      sys_re;
+  sys_addr_t sys_raddr;
+  cb_word_t  sys_rdata;
+  logic      par_re;
+  par_addr_t par_raddr;
+  cb_word_t  par_rdata;
 
   ptd_enc_cbuf u_cbuf (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (code_start),
-      .buffer      (cb_wr_sel),
-      .boundary_ofs(CB_OFS_W'(code_job.k) + CB_OFS_W'({code_job.memory, 1'b0})),
-      .memory      (code_job.memory),
-      .sys_valid   (sys_valid),
-      .sys_half    (sys_half),
-      .sys_bits    (sys_bits),
-      .par_valid   (par_valid),
-      .par_half    (par_half),
-      .par_bits    (par_bits),
-      .tail_valid  (tail_valid),
-      .tail_sys    (tail_sys),
-      .tail_par    (tail_par),
-      .flush_done  (flush_done),
-      .sys_re      (sys_re),
-      .sys_raddr   (sys_raddr),
-      .sys_rdata   (sys_rdata),
-      .par_re      (par_re),
-      .par_raddr   (par_raddr),
-      .par_rdata   (par_rdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (cb_valid),
+      .in_first       (cb_first),
+      .in_last        (cb_last),
+      .in_half        (cb_half),
+      .in_sys_bits    (cb_sys_bits),
+      .in_par_bits    (cb_par_bits),
+      .in_tail_sys    (cb_tail_sys),
+      .in_tail_par    (cb_tail_par),
+      .in_memory      (cb_memory),
+      .in_sys_base    (cb_sys_base),
+      .in_par_base    (cb_par_base),
+      .in_boundary_ofs(cb_boundary_ofs),
+      .sys_close      (sys_close),
+      .par_close      (par_close),
+      .sys_re         (sys_re),
+      .sys_raddr      (sys_raddr),
+      .sys_rdata      (sys_rdata),
+      .par_re         (par_re),
+      .par_raddr      (par_raddr),
+      .par_rdata      (par_rdata)
   );
 
   // ===========================================================================
   // Rate match stage
   // ===========================================================================
+  // Parameters are prepared at most two jobs ahead, one set per job parity
+  assign setup_start = setup_ptr != tail && !setup_busy && (setup_ptr - rate_ptr) < PTR_W'(2);
+
+  assign rate_start = rate_ptr != coded_ptr && !rate_busy && setup_ready[rate_ptr[0]]
+                   && rate_job.status == ST_OK;
+  assign rate_skip = rate_ptr != coded_ptr && !rate_busy && setup_ready[rate_ptr[0]]
+                  && rate_job.status != ST_OK;
+
   logic  beat_room;
   logic  beat_push;
   beat_t beat_data;
   logic  beat_last;
 
   ptd_rate_match u_rate_match (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .setup_start(code_start),
-      .setup_set  (cb_wr_sel),
-      .setup_job  (code_job),
-      .setup_busy (setup_busy),
-      .setup_ready(setup_ready),
-      .start      (rate_start),
-      .buffer     (cb_rd_sel),
-      .job        (rate_job),
-      .done       (rate_done),
-      .sys_re     (sys_re),
-      .sys_raddr  (sys_raddr),
-      .sys_rdata  (sys_rdata),
-      .par_re     (par_re),
-      .par_raddr  (par_raddr),
-      .par_rdata  (par_rdata),
-      .room       (beat_room),
-      .push       (beat_push),
-      .push_data  (beat_data),
-      .push_last  (beat_last)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .setup_start   (setup_start),
+      .setup_set     (setup_ptr[0]),
+      .setup_job     (setup_job),
+      .setup_free    (rate_start || rate_skip),
+      .setup_free_set(rate_ptr[0]),
+      .setup_busy    (setup_busy),
+      .setup_ready   (setup_ready),
+      .start         (rate_start),
+      .set           (rate_ptr[0]),
+      .sys_base      (slot_sys_base[rate_ptr[SLOT_W-1:0]]),
+      .par_base      (slot_par_base[rate_ptr[SLOT_W-1:0]]),
+      .job           (rate_job),
+      .stop          (rate_stop),
+      .sys_re        (sys_re),
+      .sys_raddr     (sys_raddr),
+      .sys_rdata     (sys_rdata),
+      .par_re        (par_re),
+      .par_raddr     (par_raddr),
+      .par_rdata     (par_rdata),
+      .room          (beat_room),
+      .push          (beat_push),
+      .push_data     (beat_data),
+      .push_last     (beat_last)
   );
 
   // ===========================================================================
   // Write stage
   // ===========================================================================
+  // A write starts as soon as its job is being rate matched
+  assign write_start = write_idle && head != tail && (head != rate_ptr || rate_busy);
+
+  enc_done_t complete_job;
+
   ptd_enc_write u_write (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -411,10 +526,9 @@ module ptd_encoder
       .start         (write_start),
       .job           (write_job),
       .idle          (write_idle),
-      .rsp_done      (write_rsp_done),
-      .rsp_err       (write_rsp_err),
-      .rsp_resp      (write_rsp_resp),
-      .complete      (write_complete),
+      .leave         (write_leave),
+      .complete      (job_out.valid),
+      .complete_job  (complete_job),
       .complete_ready(job_out.ready),
       .req_valid     (out_wr.req_valid),
       .req_ready     (out_wr.req_ready),
@@ -429,5 +543,8 @@ module ptd_encoder
       .wr_rsp_err    (out_wr.rsp_err),
       .wr_rsp_resp   (out_wr.rsp_resp)
   );
+
+  assign job_out.job = job_of_done(complete_job);
+
 
 endmodule

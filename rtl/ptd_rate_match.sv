@@ -4,8 +4,10 @@
 
 // The scan reads one 64-position word per cycle from k0 on, wrapping after
 // the word that holds Ncb - 1, and keeps the transmitted positions until E
-// bits have been sent. The few words still in flight when the count is
-// reached are dropped.
+// bits have been sent. The transmit mask depends only on the position, so the
+// bits of each word are counted two cycles after its read is issued. The scan
+// stops there and the two words issued since are dropped. The compaction and
+// packing behind it run on without a gap between jobs.
 module ptd_rate_match
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
@@ -13,32 +15,36 @@ module ptd_rate_match
     input logic clk,
     input logic rst_n,
 
-    // parameters, prepared while the job is encoded
+    // parameters, prepared for the next two jobs
     input  logic           setup_start,
     input  logic           setup_set,
     // Each stage reads only its own fields of the job token
     /* verilator lint_off UNUSEDSIGNAL */
     input  enc_job_t       setup_job,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           setup_free,
+    input  logic           setup_free_set,
     output logic           setup_busy,
     output logic     [1:0] setup_ready,
 
     // job
-    input  logic     start,
-    input  logic     buffer,
+    input  logic      start,
+    input  logic      set,
+    input  sys_addr_t sys_base,
+    input  par_addr_t par_base,
     // Each stage reads only its own fields of the job token
     /* verilator lint_off UNUSEDSIGNAL */
-    input  enc_job_t job,
+    input  enc_job_t  job,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     done,
+    output logic      stop,
 
     // circular buffer reads
-    output logic                      sys_re,
-    output logic     [SYS_ADDR_W-1:0] sys_raddr,
-    input  cb_word_t                  sys_rdata,
-    output logic                      par_re,
-    output logic     [PAR_ADDR_W-1:0] par_raddr,
-    input  cb_word_t                  par_rdata,
+    output logic      sys_re,
+    output sys_addr_t sys_raddr,
+    input  cb_word_t  sys_rdata,
+    output logic      par_re,
+    output par_addr_t par_raddr,
+    input  cb_word_t  par_rdata,
 
     // output beats
     input  logic  room,
@@ -65,6 +71,8 @@ module ptd_rate_match
       .start_word    (setup_job.k0[NCB_W-1:CB_OFS_W]),
       .punct_mask    (setup_job.punct_mask),
       .punct_period  (setup_job.punct_period),
+      .free          (setup_free),
+      .free_set      (setup_free_set),
       .busy          (setup_busy),
       .ready         (setup_ready),
       .pattern       (set_pattern),
@@ -76,49 +84,50 @@ module ptd_rate_match
   // ===========================================================================
   // Job registers
   // ===========================================================================
-  logic                 job_buffer;
-  logic [CB_WORD_W-1:0] boundary_word;
-  logic [ CB_OFS_W-1:0] boundary_ofs;
-  logic [CB_WORD_W-1:0] last_word;
-  logic [ CB_OFS_W-1:0] last_ofs;
-  logic [ CB_OFS_W-1:0] start_ofs;
-  logic [ PERIOD_W-1:0] period;
-  logic [PATTERN_W-1:0] pattern;
-  logic [  PHASE_W-1:0] phase_step;
-  logic [  PHASE_W-1:0] phase_boundary;
+  sys_addr_t                 job_sys_base;
+  par_addr_t                 job_par_base;
+  logic      [CB_WORD_W-1:0] boundary_word;
+  logic      [ CB_OFS_W-1:0] boundary_ofs;
+  logic                      scanning;
+  logic      [CB_WORD_W-1:0] last_word;
+  logic      [ CB_OFS_W-1:0] last_ofs;
+  logic      [ CB_OFS_W-1:0] start_ofs;
+  logic      [ PERIOD_W-1:0] period;
+  logic      [PATTERN_W-1:0] pattern;
+  logic      [  PHASE_W-1:0] phase_step;
+  logic      [  PHASE_W-1:0] phase_boundary;
 
-  k_t                   boundary;
-  ncb_t                 last_pos;
+  k_t                        boundary;
+  ncb_t                      last_pos;
 
   assign boundary = job.k + k_t'({job.memory, 1'b0});
   assign last_pos = ncb_of(job.k, job.memory) - 1'b1;
 
   always_ff @(posedge clk) begin
     if (start) begin
-      job_buffer     <= buffer;
+      job_sys_base   <= sys_base;
+      job_par_base   <= par_base;
       boundary_word  <= CB_WORD_W'(boundary >> CB_OFS_W);
       boundary_ofs   <= boundary[CB_OFS_W-1:0];
       last_word      <= last_pos[NCB_W-1:CB_OFS_W];
       last_ofs       <= last_pos[CB_OFS_W-1:0];
       start_ofs      <= job.k0[CB_OFS_W-1:0];
       period         <= job.punct_period;
-      pattern        <= set_pattern[buffer];
-      phase_step     <= set_step[buffer];
-      phase_boundary <= set_boundary[buffer];
+      pattern        <= set_pattern[set];
+      phase_step     <= set_step[set];
+      phase_boundary <= set_boundary[set];
     end
   end
 
   // ===========================================================================
   // Scan
   // ===========================================================================
-  logic                 scanning;
   logic                 issue;
   logic [CB_WORD_W-1:0] word;
   logic [  PHASE_W-1:0] phase;
   logic [  PHASE_W-1:0] word_phase;
   logic [    PHASE_W:0] phase_sum;
   logic                 first;
-  logic                 stop;
 
   assign issue      = scanning && room;
   assign word_phase = (word == boundary_word) ? phase_boundary : phase;
@@ -137,7 +146,7 @@ module ptd_rate_match
   always_ff @(posedge clk) begin
     if (start) begin
       word  <= job.k0[NCB_W-1:CB_OFS_W];
-      phase <= set_start[buffer];
+      phase <= set_start[set];
       first <= 1'b1;
     end else if (issue) begin
       word <= (word == last_word) ? '0 : word + 1'b1;
@@ -151,9 +160,9 @@ module ptd_rate_match
 
   assign parity_word = PAR_WORD_W'(word - boundary_word);
   assign sys_re      = issue;
-  assign sys_raddr   = {job_buffer, word[SYS_WORD_W-1:0]};
+  assign sys_raddr   = job_sys_base + sys_addr_t'(word);
   assign par_re      = issue;
-  assign par_raddr   = {job_buffer, parity_word[PAR_WORD_W-1:0]};
+  assign par_raddr   = job_par_base + par_addr_t'(parity_word);
 
   // ===========================================================================
   // Word assembly and selection
@@ -169,7 +178,7 @@ module ptd_rate_match
     if (!rst_n) begin
       read_valid <= 1'b0;
     end else begin
-      read_valid <= issue;
+      read_valid <= issue && !stop;
     end
   end
 
@@ -185,6 +194,7 @@ module ptd_rate_match
 
   cb_word_t                 merged;
   cb_word_t                 select;
+  logic     [  COUNT_W-1:0] select_count;
   logic     [PATTERN_W-1:0] window;
 
   assign window = pattern >> read_phase;
@@ -198,17 +208,22 @@ module ptd_rate_match
       merged[j] = from_sys ? sys_rdata[j] : par_rdata[j];
       select[j] = in_range && (from_sys || window[j]);
     end
+    select_count = '0;
+    for (int j = 0; j < CB_WORD; j++) begin
+      select_count = select_count + COUNT_W'(select[j]);
+    end
   end
 
-  logic     select_valid;
-  cb_word_t select_data;
-  cb_word_t select_mask;
+  logic                   select_valid;
+  cb_word_t               select_data;
+  cb_word_t               select_mask;
+  logic     [COUNT_W-1:0] count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       select_valid <= 1'b0;
     end else begin
-      select_valid <= read_valid;
+      select_valid <= read_valid && !stop;
     end
   end
 
@@ -216,66 +231,62 @@ module ptd_rate_match
     if (read_valid) begin
       select_data <= merged;
       select_mask <= select;
+      count       <= select_count;
+    end
+  end
+
+  // ===========================================================================
+  // Bit count
+  // ===========================================================================
+  logic [    E_W-1:0] remaining;
+  logic               take_last;
+  logic [COUNT_W-1:0] take_count;
+
+  assign take_last  = {{(E_W - COUNT_W) {1'b0}}, count} >= remaining;
+  assign take_count = take_last ? COUNT_W'(remaining) : count;
+  assign stop       = select_valid && take_last;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      remaining <= job.e;
+    end else if (select_valid) begin
+      remaining <= remaining - E_W'(take_count);
     end
   end
 
   // ===========================================================================
   // Gather
   // ===========================================================================
-  logic                   compact_busy;
   logic                   gathered_valid;
   cb_word_t               gathered_bits;
-  logic     [COUNT_W-1:0] gathered_count;
 
-  ptd_rm_compact u_compact (
+  logic     [  COUNT_W:0] gathered_side;
+  logic     [COUNT_W-1:0] gathered_take;
+  logic                   gathered_last;
+  cb_word_t               take_mask;
+
+  // Only the bits up to E are kept from a job's last word
+  ptd_rm_compact #(
+      .SIDE_W(COUNT_W + 1)
+  ) u_compact (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (select_valid),
       .in_data  (select_data),
       .in_select(select_mask),
-      .busy     (compact_busy),
+      .in_side  ({take_last, take_count}),
       .out_valid(gathered_valid),
       .out_bits (gathered_bits),
-      .out_count(gathered_count)
+      .out_side (gathered_side)
   );
 
-  // ===========================================================================
-  // Bit count
-  // ===========================================================================
-  logic     [    E_W-1:0] remaining;
-  logic                   counting;
-  logic                   take_last;
-  logic     [COUNT_W-1:0] take_count;
-  cb_word_t               take_mask;
-
-  assign take_last  = {{(E_W - COUNT_W) {1'b0}}, gathered_count} >= remaining;
-  assign take_count = take_last ? COUNT_W'(remaining) : gathered_count;
+  assign {gathered_last, gathered_take} = gathered_side;
 
   always_comb begin
     for (int j = 0; j < CB_WORD; j++) begin
-      take_mask[j] = COUNT_W'(j) < take_count;
+      take_mask[j] = COUNT_W'(j) < gathered_take;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      counting <= 1'b0;
-    end else if (start) begin
-      counting <= 1'b1;
-    end else if (gathered_valid && counting && take_last) begin
-      counting <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      remaining <= job.e;
-    end else if (gathered_valid && counting) begin
-      remaining <= remaining - E_W'(take_count);
-    end
-  end
-
-  assign stop = gathered_valid && counting && take_last;
 
   logic                   pack_valid;
   cb_word_t               pack_bits;
@@ -286,15 +297,15 @@ module ptd_rate_match
     if (!rst_n) begin
       pack_valid <= 1'b0;
     end else begin
-      pack_valid <= gathered_valid && counting;
+      pack_valid <= gathered_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (gathered_valid) begin
       pack_bits  <= gathered_bits & take_mask;
-      pack_count <= take_count;
-      pack_last  <= take_last;
+      pack_count <= gathered_take;
+      pack_last  <= gathered_last;
     end
   end
 
@@ -312,25 +323,5 @@ module ptd_rate_match
       .push_data(push_data),
       .push_last(push_last)
   );
-
-  // The job ends with its last beat, once the dropped words have left
-  logic busy_pipe;
-  logic ending;
-
-  assign busy_pipe = read_valid || select_valid || compact_busy || gathered_valid || pack_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ending <= 1'b0;
-      done   <= 1'b0;
-    end else begin
-      done <= 1'b0;
-      if (push && push_last) ending <= 1'b1;
-      if (ending && !scanning && !busy_pipe) begin
-        ending <= 1'b0;
-        done   <= 1'b1;
-      end
-    end
-  end
 
 endmodule

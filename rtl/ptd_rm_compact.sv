@@ -4,22 +4,24 @@
 
 // Each selected bit moves down by the number of unselected positions below
 // it. The move is made in six steps, by bit 0 of that count first and bit 5
-// last, and no two bits meet in any step.
+// last, and no two bits meet in any step. The side field travels alongside.
 module ptd_rm_compact
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
-(
+#(
+    parameter int unsigned SIDE_W = 1
+) (
     input logic clk,
     input logic rst_n,
 
-    input  logic     in_valid,
-    input  cb_word_t in_data,
-    input  cb_word_t in_select,
-    output logic     busy,
+    input logic                  in_valid,
+    input cb_word_t              in_data,
+    input cb_word_t              in_select,
+    input logic     [SIDE_W-1:0] in_side,
 
-    output logic                   out_valid,
-    output cb_word_t               out_bits,
-    output logic     [COUNT_W-1:0] out_count
+    output logic                  out_valid,
+    output cb_word_t              out_bits,
+    output logic     [SIDE_W-1:0] out_side
 );
 
   localparam int unsigned LEVELS = CB_OFS_W;
@@ -30,11 +32,12 @@ module ptd_rm_compact
   // ===========================================================================
   // Unselected counts, first levels of the prefix sum
   // ===========================================================================
-  counts_t  low_sum;
-  counts_t  low_sum_q;
-  cb_word_t data_a;
-  cb_word_t select_a;
-  logic     valid_a;
+  counts_t               low_sum;
+  counts_t               low_sum_q;
+  cb_word_t              data_a;
+  cb_word_t              select_a;
+  logic     [SIDE_W-1:0] side_a;
+  logic                  valid_a;
 
   always_comb begin
     for (int j = 0; j < CB_WORD; j++) begin
@@ -60,6 +63,7 @@ module ptd_rm_compact
       low_sum_q <= low_sum;
       data_a    <= in_data;
       select_a  <= in_select;
+      side_a    <= in_side;
     end
   end
 
@@ -71,7 +75,7 @@ module ptd_rm_compact
   logic     [CB_WORD-1:0][LEVELS-1:0] shift_b;
   cb_word_t                           data_b;
   cb_word_t                           select_b;
-  logic     [COUNT_W-1:0]             count_b;
+  logic     [ SIDE_W-1:0]             side_b;
   logic                               valid_b;
 
   always_comb begin
@@ -100,11 +104,9 @@ module ptd_rm_compact
       shift_b  <= shift;
       data_b   <= data_a;
       select_b <= select_a;
-      count_b  <= COUNT_W'(CB_WORD) - full_sum[CB_WORD-1];
+      side_b   <= side_a;
     end
   end
-
-  assign busy = valid_a || valid_b;
 
   // ===========================================================================
   // Shift network
@@ -155,8 +157,8 @@ module ptd_rm_compact
 
   always_ff @(posedge clk) begin
     if (valid_b) begin
-      out_bits  <= moved;
-      out_count <= count_b;
+      out_bits <= moved;
+      out_side <= side_b;
     end
   end
 

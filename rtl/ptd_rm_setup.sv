@@ -21,6 +21,8 @@ module ptd_rm_setup
     input  cb_windex_t                start_word,
     input  logic       [  MASK_W-1:0] punct_mask,
     input  logic       [PERIOD_W-1:0] punct_period,
+    input  logic                      free,
+    input  logic                      free_set,
     output logic                      busy,
 
     // parameters of each buffer
@@ -75,15 +77,18 @@ module ptd_rm_setup
       busy  <= 1'b0;
       ready <= '0;
       step  <= '0;
-    end else if (start) begin
-      busy       <= 1'b1;
-      ready[set] <= 1'b0;
-      step       <= '0;
-    end else if (busy) begin
-      step <= step + 1'b1;
-      if (step == STEP_W'(STEPS - 1)) begin
-        busy           <= 1'b0;
-        ready[job_set] <= 1'b1;
+    end else begin
+      if (free) ready[free_set] <= 1'b0;
+      if (start) begin
+        busy       <= 1'b1;
+        ready[set] <= 1'b0;
+        step       <= '0;
+      end else if (busy) begin
+        step <= step + 1'b1;
+        if (step == STEP_W'(STEPS - 1)) begin
+          busy           <= 1'b0;
+          ready[job_set] <= 1'b1;
+        end
       end
     end
   end

@@ -6,8 +6,7 @@ module ptd_encoder_chk
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
 #(
-    parameter int unsigned SLOTS = 8,
-    parameter int unsigned PTR_W = 4
+    parameter int unsigned PTR_W = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,30 +19,43 @@ module ptd_encoder_chk
     input logic job_out_ready,
     input job_t job_out_job,
 
-    // token ring and buffers
-    input logic    [PTR_W-1:0] tail,
-    input logic    [PTR_W-1:0] load_ptr,
-    input logic    [PTR_W-1:0] code_ptr,
-    input logic    [PTR_W-1:0] rate_ptr,
-    input logic    [PTR_W-1:0] head,
-    input logic    [      1:0] in_held,
-    input logic    [      1:0] cb_held,
-    input logic                load_busy,
-    input logic                code_busy,
-    input logic                rate_busy,
-    input logic                table_wait,
-    input logic                load_buffer,
-    input logic                lanes_buffer,
-    input logic                cbuf_buffer,
-    input logic                rate_buffer,
-    input status_e             write_status,
+    // token ring
+    input logic [PTR_W-1:0] tail,
+    input logic [PTR_W-1:0] issue_ptr,
+    input logic [PTR_W-1:0] loaded_ptr,
+    input logic [PTR_W-1:0] code_ptr,
+    input logic [PTR_W-1:0] coded_ptr,
+    input logic [PTR_W-1:0] setup_ptr,
+    input logic [PTR_W-1:0] rate_ptr,
+    input logic [PTR_W-1:0] head,
+
+    // buffers
+    input logic       [         IN_ADDR_W:0] free_rows,
+    input logic                              release_valid,
+    input in_rows_t                          release_rows,
+    input sys_count_t                        sys_free,
+    input par_count_t                        par_free,
+    input logic                              code_start,
+    input sys_count_t                        code_sys_words,
+    input par_count_t                        code_par_words,
+    input logic                              lanes_idle,
+    input logic                              lanes_finishing,
+    input logic                              code_qpp,
+    input logic       [                 2:0] sys_closed,
+    input logic       [                 2:0] par_closed,
+    input logic       [                 2:0] sys_queue_count,
+    input logic       [                 2:0] par_queue_count,
+    input logic                              rate_busy,
+    input logic                              rate_stop,
+    input status_e                           write_status,
+    input logic       [ $clog2(LOADS_MAX):0] load_count,
+    input logic       [$clog2(DONE_DEPTH):0] done_count,
 
     // read client
     input logic     rd_req_valid,
     input logic     rd_req_ready,
     input addr_t    rd_req_addr,
     input dma_len_t rd_req_len,
-    input logic     tbl_req_valid,
 
     // write client
     input logic     wr_req_valid,
@@ -121,39 +133,75 @@ module ptd_encoder_chk
   // Token ring
   // ===========================================================================
   logic [PTR_W-1:0] queued;
+  logic [PTR_W-1:0] issued;
   logic [PTR_W-1:0] loaded;
+  logic [PTR_W-1:0] started;
   logic [PTR_W-1:0] coded;
+  logic [PTR_W-1:0] setup;
   logic [PTR_W-1:0] rated;
 
-  assign queued = tail - head;
-  assign loaded = load_ptr - head;
-  assign coded  = code_ptr - head;
-  assign rated  = rate_ptr - head;
+  assign queued  = tail - head;
+  assign issued  = issue_ptr - head;
+  assign loaded  = loaded_ptr - head;
+  assign started = code_ptr - head;
+  assign coded   = coded_ptr - head;
+  assign setup   = setup_ptr - head;
+  assign rated   = rate_ptr - head;
 
   ring_bound :
   assert property (queued <= PTR_W'(SLOTS))
   else $error("FAIL: %0d tokens held in %0d slots", queued, SLOTS);
 
   stage_order :
-  assert property (rated <= coded && coded <= loaded && loaded <= queued)
+  assert property (rated <= coded && coded <= started && started <= loaded && loaded <= issued
+                   && issued <= queued)
   else $error("FAIL: stage pointers out of order");
 
-  buffers_bound :
-  assert property (in_held <= 2'd2 && cb_held <= 2'd2)
-  else $error("FAIL: more than two buffers held");
+  setup_window :
+  assert property (rated <= setup && setup <= queued && setup - rated <= PTR_W'(2))
+  else $error("FAIL: rate-match set-up outside its two sets");
 
-  // The stage writing a buffer never uses the one its successor reads
-  input_buffers_apart :
-  assert property (load_busy && code_busy |-> load_buffer != lanes_buffer)
-  else $error("FAIL: input buffer loaded while it is encoded");
+  // ===========================================================================
+  // Rings of rows and words
+  // ===========================================================================
+  rows_bound :
+  assert property (free_rows <= (IN_ADDR_W + 1)'(1 << IN_ADDR_W)
+                   && (!release_valid || free_rows + (IN_ADDR_W + 1)'(release_rows)
+                                         <= (IN_ADDR_W + 1)'(1 << IN_ADDR_W)))
+  else $error("FAIL: input rows given back beyond the ring");
 
-  cb_buffers_apart :
-  assert property (code_busy && rate_busy |-> cbuf_buffer != rate_buffer)
-  else $error("FAIL: circular buffer written while it is rate matched");
+  words_bound :
+  assert property (sys_free <= sys_count_t'(SYS_DEPTH) && par_free <= par_count_t'(PAR_DEPTH))
+  else $error("FAIL: circular-buffer words given back beyond the ring");
 
-  table_read_owned :
-  assert property (tbl_req_valid |-> table_wait)
-  else $error("FAIL: table read while the load stage owns the read client");
+  words_taken :
+  assert property (code_start |-> sys_free >= code_sys_words && par_free >= code_par_words)
+  else $error("FAIL: encode started without its circular-buffer words");
+
+  // Only a QPP job follows the one before without the lanes going idle
+  chained_qpp_only :
+  assert property (code_start && !lanes_idle |-> lanes_finishing && code_qpp)
+  else $error("FAIL: job started in busy lanes");
+
+  closes_bound :
+  assert property (sys_closed <= 3'd4 && par_closed <= 3'd4)
+  else $error("FAIL: more closed jobs than contexts");
+
+  write_queues_bound :
+  assert property (sys_queue_count <= 3'd4 && par_queue_count <= 3'd4)
+  else $error("FAIL: circular-buffer write queue overflow");
+
+  load_queue_bound :
+  assert property (load_count <= ($clog2(LOADS_MAX) + 1)'(LOADS_MAX))
+  else $error("FAIL: more than %0d reads in flight", LOADS_MAX);
+
+  done_queue_bound :
+  assert property (done_count <= ($clog2(DONE_DEPTH) + 1)'(DONE_DEPTH))
+  else $error("FAIL: completion queue overflow");
+
+  stop_in_job :
+  assert property (rate_stop |-> rate_busy)
+  else $error("FAIL: rate matcher stopped outside a job");
 
   write_only_ok :
   assert property (wr_req_valid |-> write_status == ST_OK)
@@ -162,22 +210,35 @@ module ptd_encoder_chk
   // ===========================================================================
   // Completion after the write response
   // ===========================================================================
-  logic requested;
-  logic responded;
+  // Jobs that wrote complete OK or with an output write error, and never more
+  // of them than responses have returned
+  int unsigned requests;
+  int unsigned responses;
+  int unsigned written;
+  logic        wrote;
+
+  assign wrote = job_out_job.status == ST_OK
+              || (job_out_job.status == ST_DMA_ERR && job_out_job.err_field[3:0] == XFER_ENC_OUT);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || (job_out_valid && job_out_ready)) begin
-      requested <= 1'b0;
-      responded <= 1'b0;
+    if (!rst_n) begin
+      requests  <= 0;
+      responses <= 0;
+      written   <= 0;
     end else begin
-      if (wr_req_valid && wr_req_ready) requested <= 1'b1;
-      if (wr_rsp_valid && wr_rsp_ready) responded <= 1'b1;
+      if (wr_req_valid && wr_req_ready) requests <= requests + 1;
+      if (wr_rsp_valid && wr_rsp_ready) responses <= responses + 1;
+      if (job_out_valid && job_out_ready && wrote) written <= written + 1;
     end
   end
 
   completion_after_response :
-  assert property (job_out_valid |-> requested == responded)
+  assert property (job_out_valid && wrote |-> written < responses)
   else $error("FAIL: completion before the output write response");
+
+  responses_after_requests :
+  assert property (responses <= requests)
+  else $error("FAIL: more write responses taken than writes requested");
 
   // ===========================================================================
   // Lanes
@@ -223,7 +284,6 @@ module ptd_encoder_chk
 endmodule
 
 bind ptd_encoder ptd_encoder_chk #(
-    .SLOTS(SLOTS),
     .PTR_W(PTR_W)
 ) u_chk (
     .clk             (clk),
@@ -235,26 +295,37 @@ bind ptd_encoder ptd_encoder_chk #(
     .job_out_ready   (job_out.ready),
     .job_out_job     (job_out.job),
     .tail            (tail),
-    .load_ptr        (load_ptr),
+    .issue_ptr       (issue_ptr),
+    .loaded_ptr      (loaded_ptr),
     .code_ptr        (code_ptr),
+    .coded_ptr       (coded_ptr),
+    .setup_ptr       (setup_ptr),
     .rate_ptr        (rate_ptr),
     .head            (head),
-    .in_held         (in_held),
-    .cb_held         (cb_held),
-    .load_busy       (load_busy),
-    .code_busy       (code_busy),
+    .free_rows       (u_load.free_rows),
+    .release_valid   (release_valid),
+    .release_rows    (release_rows),
+    .sys_free        (sys_free),
+    .par_free        (par_free),
+    .code_start      (code_start),
+    .code_sys_words  (code_sys_words),
+    .code_par_words  (code_par_words),
+    .lanes_idle      (lanes_idle),
+    .lanes_finishing (lanes_finishing),
+    .code_qpp        (code_qpp_q),
+    .sys_closed      (sys_closed),
+    .par_closed      (par_closed),
+    .sys_queue_count (u_cbuf.u_sys_queue.count),
+    .par_queue_count (u_cbuf.u_par_queue.count),
     .rate_busy       (rate_busy),
-    .table_wait      (table_wait),
-    .load_buffer     (u_load.job_buffer),
-    .lanes_buffer    (u_core.u_lanes.job_buffer),
-    .cbuf_buffer     (u_cbuf.job_buffer),
-    .rate_buffer     (u_rate_match.job_buffer),
+    .rate_stop       (rate_stop),
     .write_status    (write_job.status),
+    .load_count      (u_load.queue_count),
+    .done_count      (u_write.done_count),
     .rd_req_valid    (in_rd.req_valid),
     .rd_req_ready    (in_rd.req_ready),
     .rd_req_addr     (in_rd.req_addr),
     .rd_req_len      (in_rd.req_len),
-    .tbl_req_valid   (tbl_req_valid),
     .wr_req_valid    (out_wr.req_valid),
     .wr_req_ready    (out_wr.req_ready),
     .wr_req_addr     (out_wr.req_addr),

@@ -23,6 +23,7 @@ ENC_RTL := \
 	rtl/ptd_enc_lanes.sv \
 	rtl/ptd_enc_rsc.sv \
 	rtl/ptd_enc_core.sv \
+	rtl/ptd_enc_wqueue.sv \
 	rtl/ptd_enc_cbuf.sv \
 	rtl/ptd_rm_setup.sv \
 	rtl/ptd_rm_compact.sv \
@@ -37,8 +38,8 @@ ENC_TB := \
 	$(ENC_DIR)/ptd_enc_tb_mem.sv \
 	$(ENC_DIR)/ptd_enc_tb.sv
 
-# Test, seed and extra arguments. The perf runs at K = 6144 must sustain 90%
-# of 16 bits per cycle; the K = 504 runs are reported only.
+# Test, seed and extra arguments. The perf runs behind a 200-cycle port model
+# must sustain 16 bits per cycle.
 ENC_TESTS := \
 	basic:101 \
 	sizes:102 \
@@ -48,10 +49,12 @@ ENC_TESTS := \
 	mixed:106 \
 	stream:107 \
 	reset:112:+reset_at=2500 \
-	perf:108:+rate_min=14.4 \
-	perf095:109:+rate_min=14.4 \
-	perf504:110 \
-	fast504:111
+	rows:113 \
+	tblerr:114 \
+	perf:108:+rate_min=16 \
+	perf095:109:+rate_min=16 \
+	perf504:110:+rate_min=16 \
+	fast504:111:+rate_min=16
 
 ENC_VFLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -CFLAGS -O1 -j 0 \

@@ -259,6 +259,39 @@ def test_errors(t):
             t.add(d)
 
 
+def read_error(t, d, code):
+    k = d["k"]
+    lo = d["in_addr"] + int(t.rng.integers(0, k // 8))
+    lo -= lo % BEAT_BYTES
+    t.mem.read_errors.append((lo, lo + BEAT_BYTES, code))
+
+
+def test_rows(t):
+    """Failed input reads between full-size jobs, whose rows fill the ring."""
+    for failing in (False, True, False, False, True, True, False, False):
+        d = descriptor(t.rng, t.alloc, 6144)
+        t.load_input(d)
+        if failing:
+            read_error(t, d, job.RESP_SLVERR)
+        t.add(d)
+
+
+def test_tblerr(t):
+    """Table reads failing early and late, each with QPP jobs queued behind."""
+    for k, beat in ((504, 5), (504, 0), (3080, 300), (48, 5)):
+        d = descriptor(t.rng, t.alloc, k, table=True)
+        t.load_input(d)
+        t.load_table(d, t.rng.permutation(k))
+        lo = d["table_addr"] + min(beat * BEAT_BYTES, 2 * k - 1)
+        lo -= lo % BEAT_BYTES
+        t.mem.read_errors.append((lo, lo + BEAT_BYTES, job.RESP_SLVERR))
+        t.add(d)
+        for _ in range(2):
+            d = descriptor(t.rng, t.alloc, int(t.rng.choice([504, 1024, 40])))
+            t.load_input(d)
+            t.add(d)
+
+
 def test_mixed(t):
     for _ in range(24):
         k = int(t.rng.choice(K_CHOICES + [56, 112, 1024, 2048, 6136]))
@@ -292,11 +325,13 @@ TESTS = {
     "perf":    (18, dict(latency=(200, 200), ready=100, gap=0),
                 lambda t: test_perf(t, 6144, 18444, 8)),
     "perf504": (19, dict(latency=(200, 200), ready=100, gap=0),
-                lambda t: test_perf(t, 504, 531, 8)),
+                lambda t: test_perf(t, 504, 531, 32)),
     "fast504": (20, dict(latency=(1, 1), ready=100, gap=0),
                 lambda t: test_perf(t, 504, 531, 8)),
     "perf095": (21, dict(latency=(200, 200), ready=100, gap=0),
                 lambda t: test_perf(t, 6144, 6468, 8)),
+    "rows":    (23, dict(latency=(150, 250), ready=100, gap=0), test_rows),
+    "tblerr":  (24, dict(latency=(1, 60), ready=70, gap=30), test_tblerr),
 }
 
 

@@ -257,13 +257,12 @@ module ptd_enc_tb;
     if (done_count < jobs.size()) begin
       $display("FAIL enc %s: watchdog, %0d of %0d jobs done after %0d cycles", test_name,
                done_count, jobs.size(), cycle);
-      $display("  pointers tail %0d load %0d code %0d rate %0d head %0d", u_dut.tail,
-               u_dut.load_ptr, u_dut.code_ptr, u_dut.rate_ptr, u_dut.head);
-      $display("  busy load %0d code %0d rate %0d write idle %0d, held in %0d cb %0d",
-               u_dut.load_busy, u_dut.code_busy, u_dut.rate_busy, u_dut.write_idle, u_dut.in_held,
-               u_dut.cb_held);
-      $display("  staged %0d table_wait %0d setup busy %0d ready %b", u_dut.staged,
-               u_dut.table_wait, u_dut.setup_busy, u_dut.setup_ready);
+      $display("  pointers tail %0d issue %0d loaded %0d code %0d coded %0d rate %0d head %0d",
+               u_dut.tail, u_dut.issue_ptr, u_dut.loaded_ptr, u_dut.code_ptr, u_dut.coded_ptr,
+               u_dut.rate_ptr, u_dut.head);
+      $display("  lanes idle %0d, rate busy %0d, write idle %0d, setup busy %0d ready %b",
+               u_dut.lanes_idle, u_dut.rate_busy, u_dut.write_idle, u_dut.setup_busy,
+               u_dut.setup_ready);
       $finish;
     end else begin
       report_rate();
@@ -286,6 +285,8 @@ module ptd_enc_tb;
               ? real'(bits_after_first) / real'(done_cycle[$] - done_cycle[0]) : overall;
     $display("enc %s: %0d bits in %0d cycles, %0.2f bits per cycle overall, %0.2f sustained",
              test_name, bits_total, done_cycle[$] - first_accept, overall, sustained);
+    $display("enc %s: at most %0d reads and %0d writes in flight", test_name, u_mem.rd_peak,
+             u_mem.wr_peak);
     if (rate_check && sustained < rate_min) begin
       $display("FAIL enc %s: sustained %0.2f bits per cycle is below %0.2f", test_name, sustained,
                rate_min);

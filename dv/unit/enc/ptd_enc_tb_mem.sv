@@ -2,9 +2,11 @@
 // ptd_enc_tb_mem.sv : memory behind the encoder's DMA client ports
 // =============================================================================
 
-// Each port takes one transfer at a time, as the DMA clients do. A read that
-// touches a faulty beat returns some good beats and then the error beat; a
-// write takes every beat and then returns the error.
+// Each port takes a new transfer while earlier ones are in flight, as the DMA
+// clients do. Every transfer gets its own latency from its request, data and
+// responses return in request order. A read that touches a faulty beat
+// returns some good beats and then the error beat; a write takes every beat
+// and then returns the error.
 module ptd_enc_tb_mem
   import ptd_pkg::*;
   import ptd_enc_tb_pkg::*;
@@ -16,24 +18,23 @@ module ptd_enc_tb_mem
     ptd_dma_wr_if.dma wr
 );
 
-  typedef enum int {
-    PORT_IDLE,
-    PORT_WAIT,
-    PORT_DATA,
-    PORT_RESP
-  } port_state_e;
+  localparam int unsigned IN_FLIGHT_MAX = 16;
+
+  typedef struct {
+    u64          addr;
+    int unsigned len;
+    int unsigned beats;
+    int unsigned good;
+    logic [1:0]  fault;
+    u64          due;
+  } transfer_t;
 
   // ===========================================================================
   // Read port
   // ===========================================================================
-  port_state_e       rd_state;
-  u64                rd_addr;
-  int unsigned       rd_len;
-  int unsigned       rd_beats;
-  int unsigned       rd_good;
-  int unsigned       rd_beat;
-  int unsigned       rd_wait;
-  logic        [1:0] rd_fault;
+  transfer_t   rd_queue[$];
+  int unsigned rd_beat;
+  int unsigned rd_peak;
 
   function automatic beat_t read_beat(u64 addr);
     beat_t beat;
@@ -45,7 +46,9 @@ module ptd_enc_tb_mem
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_state      <= PORT_IDLE;
+      rd_queue.delete();
+      rd_beat = 0;
+      rd_peak = 0;
       rd.req_ready  <= 1'b0;
       rd.data_valid <= 1'b0;
       rd.data_last  <= 1'b0;
@@ -54,138 +57,127 @@ module ptd_enc_tb_mem
       rd.data_bytes <= '0;
       rd.data       <= '0;
     end else begin
-      unique case (rd_state)
-        PORT_IDLE: begin
-          if (rd.req_valid && rd.req_ready) begin
-            rd_addr  = u64'(rd.req_addr);
-            rd_len   = int'(rd.req_len);
-            rd_beats = (rd_len + BEAT_BYTES - 1) / BEAT_BYTES;
-            rd_fault = fault_resp(1'b0, rd_addr, u64'(rd_len));
-            rd_good  = (rd_fault == RESP_OKAY) ? rd_beats : pick(0, rd_beats - 1);
-            rd_beat  = 0;
-            rd_wait  = pick(latency_min, latency_max);
-            rd_state <= PORT_WAIT;
-            rd.req_ready <= 1'b0;
+      // requests
+      if (rd.req_valid && rd.req_ready) begin
+        transfer_t t;
+        t.addr  = u64'(rd.req_addr);
+        t.len   = int'(rd.req_len);
+        t.beats = (t.len + BEAT_BYTES - 1) / BEAT_BYTES;
+        t.fault = fault_resp(1'b0, t.addr, u64'(t.len));
+        t.good  = (t.fault == RESP_OKAY) ? t.beats : pick(0, t.beats - 1);
+        t.due   = cycle + u64'(pick(latency_min, latency_max));
+        rd_queue.push_back(t);
+        if (rd_queue.size() > rd_peak) rd_peak = rd_queue.size();
+      end
+      rd.req_ready <= rd_queue.size() < IN_FLIGHT_MAX && chance(ready_pct);
+
+      // data of the oldest transfer
+      if (rd.data_valid && rd.data_ready) begin
+        if (rd.data_last) begin
+          void'(rd_queue.pop_front());
+          rd_beat = 0;
+        end else begin
+          rd_beat++;
+        end
+      end
+      if (!rd.data_valid || rd.data_ready) begin
+        if (rd_queue.size() != 0 && cycle >= rd_queue[0].due && chance(100 - gap_pct / 2)) begin
+          transfer_t t;
+          t = rd_queue[0];
+          rd.data_valid <= 1'b1;
+          if (rd_beat < t.good) begin
+            rd.data <= read_beat(t.addr + u64'(rd_beat * BEAT_BYTES));
+            rd.data_last <= rd_beat + 1 == t.beats;
+            rd.data_bytes <= (rd_beat + 1 == t.beats)
+                           ? (BEAT_OFS_W + 1)'(t.len - rd_beat * BEAT_BYTES)
+                           : (BEAT_OFS_W + 1)'(BEAT_BYTES);
+            rd.data_err <= 1'b0;
+            rd.data_resp <= RESP_OKAY;
           end else begin
-            rd.req_ready <= chance(ready_pct);
+            rd.data       <= '0;
+            rd.data_last  <= 1'b1;
+            rd.data_bytes <= '0;
+            rd.data_err   <= 1'b1;
+            rd.data_resp  <= t.fault;
           end
+        end else begin
+          rd.data_valid <= 1'b0;
         end
-        PORT_WAIT: begin
-          if (rd_wait <= 1) rd_state <= PORT_DATA;
-          else rd_wait--;
-        end
-        PORT_DATA: begin
-          if (rd.data_valid && rd.data_ready) begin
-            if (rd.data_last) begin
-              rd_state      <= PORT_IDLE;
-              rd.data_valid <= 1'b0;
-            end else begin
-              rd_beat++;
-            end
-          end
-          if (!(rd.data_valid && rd.data_ready && rd.data_last)
-              && (!rd.data_valid || rd.data_ready)) begin
-            if (chance(100 - gap_pct / 2)) begin
-              rd.data_valid <= 1'b1;
-              if (rd_beat < rd_good) begin
-                rd.data <= read_beat(rd_addr + u64'(rd_beat * BEAT_BYTES));
-                rd.data_last <= rd_beat + 1 == rd_beats;
-                rd.data_bytes <= (rd_beat + 1 == rd_beats)
-                               ? (BEAT_OFS_W + 1)'(rd_len - rd_beat * BEAT_BYTES)
-                               : (BEAT_OFS_W + 1)'(BEAT_BYTES);
-                rd.data_err <= 1'b0;
-                rd.data_resp <= RESP_OKAY;
-              end else begin
-                rd.data       <= '0;
-                rd.data_last  <= 1'b1;
-                rd.data_bytes <= '0;
-                rd.data_err   <= 1'b1;
-                rd.data_resp  <= rd_fault;
-              end
-            end else begin
-              rd.data_valid <= 1'b0;
-            end
-          end
-        end
-        default: rd_state <= PORT_IDLE;
-      endcase
+      end
     end
   end
 
   // ===========================================================================
   // Write port
   // ===========================================================================
-  port_state_e       wr_state;
-  u64                wr_addr;
-  int unsigned       wr_len;
-  int unsigned       wr_beats;
-  int unsigned       wr_beat;
-  int unsigned       wr_wait;
-  logic        [1:0] wr_fault;
+  transfer_t   wr_queue [$];
+  transfer_t   rsp_queue[$];
+  int unsigned wr_beat;
+  int unsigned wr_peak;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_state      <= PORT_IDLE;
+      wr_queue.delete();
+      rsp_queue.delete();
+      wr_beat = 0;
+      wr_peak = 0;
       wr.req_ready  <= 1'b0;
       wr.data_ready <= 1'b0;
       wr.rsp_valid  <= 1'b0;
       wr.rsp_err    <= 1'b0;
       wr.rsp_resp   <= RESP_OKAY;
     end else begin
-      unique case (wr_state)
-        PORT_IDLE: begin
-          if (wr.req_valid && wr.req_ready) begin
-            wr_addr = u64'(wr.req_addr);
-            wr_len = int'(wr.req_len);
-            wr_beats = (wr_len + BEAT_BYTES - 1) / BEAT_BYTES;
-            wr_fault = fault_resp(1'b1, wr_addr, u64'(wr_len));
+      // requests
+      if (wr.req_valid && wr.req_ready) begin
+        transfer_t t;
+        t.addr = u64'(wr.req_addr);
+        t.len = int'(wr.req_len);
+        t.beats = (t.len + BEAT_BYTES - 1) / BEAT_BYTES;
+        t.fault = fault_resp(1'b1, t.addr, u64'(t.len));
+        t.good = t.beats;
+        t.due = 0;
+        write_count[t.addr] = write_count.exists(t.addr) ? write_count[t.addr] + 1 : 1;
+        wr_queue.push_back(t);
+      end
+      wr.req_ready <= wr_queue.size() + rsp_queue.size() < IN_FLIGHT_MAX && chance(ready_pct);
+
+      // data of the oldest transfer being filled
+      if (wr.data_valid && wr.data_ready) begin
+        if (wr_queue.size() == 0) begin
+          $error("FAIL: write data without a request");
+        end else begin
+          transfer_t t;
+          t = wr_queue[0];
+          for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+            if (wr_beat * BEAT_BYTES + lane < t.len) begin
+              memory[t.addr+u64'(wr_beat*BEAT_BYTES)+u64'(lane)] = wr.data[lane*8+:8];
+            end
+          end
+          if (wr.data_last != (wr_beat + 1 == t.beats)) begin
+            $error("FAIL: data_last on beat %0d of %0d at %h", wr_beat, t.beats, t.addr);
+          end
+          wr_beat++;
+          if (wr_beat == t.beats) begin
+            t.due = cycle + u64'(pick(latency_min, latency_max));
+            rsp_queue.push_back(t);
+            void'(wr_queue.pop_front());
             wr_beat = 0;
-            write_count[wr_addr] = write_count.exists(wr_addr) ? write_count[wr_addr] + 1 : 1;
-            wr_state     <= PORT_DATA;
-            wr.req_ready <= 1'b0;
-          end else begin
-            wr.req_ready <= chance(ready_pct);
+            if (rsp_queue.size() > wr_peak) wr_peak = rsp_queue.size();
           end
         end
-        PORT_DATA: begin
-          if (wr.data_valid && wr.data_ready) begin
-            for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-              if (wr_beat * BEAT_BYTES + lane < wr_len) begin
-                memory[wr_addr+u64'(wr_beat*BEAT_BYTES)+u64'(lane)] = wr.data[lane*8+:8];
-              end
-            end
-            if (wr.data_last != (wr_beat + 1 == wr_beats)) begin
-              $error("FAIL: data_last on beat %0d of %0d at %h", wr_beat, wr_beats, wr_addr);
-            end
-            wr_beat++;
-            if (wr_beat == wr_beats) begin
-              wr_wait = pick(latency_min, latency_max);
-              wr_state      <= PORT_RESP;
-              wr.data_ready <= 1'b0;
-            end else begin
-              wr.data_ready <= chance(ready_pct);
-            end
-          end else begin
-            wr.data_ready <= chance(ready_pct);
-          end
-        end
-        PORT_RESP: begin
-          if (wr.rsp_valid && wr.rsp_ready) begin
-            write_done[wr_addr] = 1;
-            wr.rsp_valid <= 1'b0;
-            wr_state     <= PORT_IDLE;
-          end else if (!wr.rsp_valid) begin
-            if (wr_wait <= 1) begin
-              wr.rsp_valid <= 1'b1;
-              wr.rsp_err   <= wr_fault != RESP_OKAY;
-              wr.rsp_resp  <= wr_fault;
-            end else begin
-              wr_wait--;
-            end
-          end
-        end
-        default: wr_state <= PORT_IDLE;
-      endcase
+      end
+      wr.data_ready <= wr_queue.size() != 0 && chance(ready_pct);
+
+      // responses in request order
+      if (wr.rsp_valid && wr.rsp_ready) begin
+        write_done[rsp_queue[0].addr] = 1;
+        void'(rsp_queue.pop_front());
+        wr.rsp_valid <= 1'b0;
+      end else if (!wr.rsp_valid && rsp_queue.size() != 0 && cycle >= rsp_queue[0].due) begin
+        wr.rsp_valid <= 1'b1;
+        wr.rsp_err   <= rsp_queue[0].fault != RESP_OKAY;
+        wr.rsp_resp  <= rsp_queue[0].fault;
+      end
     end
   end
 
