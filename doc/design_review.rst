@@ -244,14 +244,16 @@ the same way before it was built. The faults found are listed below.
      - Medium
      - The rows of a failed job are returned in job order, when the job
        passes the encode stage.
-     - ``make test-enc`` (input-read error with jobs queued on both sides).
+     - ``make test-enc`` (``rows``: input-read errors between K = 6,144 jobs
+       that fill the input ring).
    * - R17
      - An encoder table-read error was not specified. The lanes wait for table
        entries that never come and the encode ring hangs.
      - Medium
      - The job skips its remaining groups, frees its resources in order and
        completes with DMA_ERR and the table-load transfer code.
-     - ``make test-enc`` (table-read error with a QPP job queued behind).
+     - ``make test-enc`` (``tblerr``: table-read errors early and late, each
+       with QPP jobs queued behind).
    * - R18
      - The encoder part allowed 16 output writes in flight against the DMA
        encoder-output client's 8 transfer slots.

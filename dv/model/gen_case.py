@@ -120,6 +120,7 @@ class Case:
         self.checked = []
         self.harq_buffers = {}
         self.info_bits = {}
+        self.packed = None
 
     # memory images
     def load(self, addr, data, checked=False):
@@ -246,7 +247,13 @@ def build_job(case, spec, number):
     elif d["ilv_mode"]:
         d["table_addr"] = case.alloc.take(2 * k)
 
-    if ring == job.RING_ENC:
+    if ring == job.RING_ENC and case.packed is not None:
+        d["in_addr"] = case.packed["in"]
+        d["out_addr"] = case.packed["out"]
+        case.packed["in"] += k // 8
+        case.packed["out"] += -(-e // 8)
+        case.load(d["in_addr"], job.pack_bits(bits))
+    elif ring == job.RING_ENC:
         d["in_addr"] = case.alloc.take(k // 8)
         case.load(d["in_addr"], job.pack_bits(bits))
         d["out_addr"] = case.output_buffer(-(-e // 8))
@@ -341,6 +348,13 @@ def generate(definition, outdir):
         distinct = sum(1 for n, spec in enumerate(specs) if ring_of[n] == ring and not spec.get("again"))
         sizes[ring] = defn.get(f"{key}_ring_log2") or ring_log2(distinct, defn[f"{key}_ring"])
     cpl_log2 = defn.get("cpl_ring_log2") or ring_log2(len(specs), max(1, defn["cpl_ring"]))
+
+    # A packed layout puts the encode inputs, and the outputs, back to back
+    if defn.get("layout") == "packed":
+        enc = [descriptor_fields(spec, job.RING_ENC) for n, spec in enumerate(specs)
+               if ring_of[n] == job.RING_ENC]
+        case.packed = {"in": case.alloc.take(sum(d["k"] // 8 for d in enc)),
+                       "out": case.output_buffer(sum(-(-d["e"] // 8) for d in enc))}
 
     # A slot can only be reused by the descriptor already in it, because the
     # setup commands cannot write memory.

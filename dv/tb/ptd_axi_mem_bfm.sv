@@ -78,6 +78,12 @@ module ptd_axi_mem_bfm
     logic [63:0]     when;
   } ar_log_t;
 
+  // Cycle and size of each write response, in order per ID
+  typedef struct packed {
+    logic [63:0] when;
+    logic [8:0]  beats;
+  } b_log_t;
+
   // ===========================================================================
   // Storage and settings
   // ===========================================================================
@@ -117,6 +123,7 @@ module ptd_axi_mem_bfm
   int unsigned                                 w_burst_beat;
   bit                                          log_ar;
   ar_log_t                                     ar_log         [  $];
+  b_log_t                                      b_log          [IDS] [$];
 
   // ===========================================================================
   // Channel state
@@ -270,6 +277,7 @@ module ptd_axi_mem_bfm
       b_count[i]      = 0;
       last_b_cycle[i] = 0;
       last_b_resp[i]  = RESP_OKAY;
+      b_log[i].delete();
       rd_seen[i]      = 0;
       wr_seen[i]      = 0;
       rd_sent[i]      = 0;
@@ -560,6 +568,7 @@ module ptd_axi_mem_bfm
         b_count[bid]++;
         last_b_cycle[bid] = cycle;
         last_b_resp[bid]  = bresp;
+        b_log[bid].push_back('{when: cycle, beats: b_queue[bid][0].beats});
         void'(b_queue[bid].pop_front());
         wr_outstanding--;
       end

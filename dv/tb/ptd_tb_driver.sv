@@ -34,6 +34,7 @@ module ptd_tb_driver
   bit              doorbell_seen;
   longint unsigned first_doorbell;
   longint unsigned decode_bits;
+  longint unsigned encode_bits    [    $];
 
   function automatic void reset_view();
     for (int r = 0; r < RINGS; r++) begin
@@ -51,6 +52,7 @@ module ptd_tb_driver
     consumed      = 0;
     doorbell_seen = 1'b0;
     decode_bits   = 0;
+    encode_bits.delete();
   endfunction
 
   initial begin
@@ -140,6 +142,7 @@ module ptd_tb_driver
     while (index != new_prod) begin
       desc = u_mem.mem.read_desc(ring_base[ring] + longint'(index) * DESC_BYTES);
       if (ring == 0) decode_bits += longint'(desc[8*'h04+8+:13]);
+      if (ring == 1) encode_bits.push_back(longint'(desc[8*'h10+:16]));
       index = (index + 1) % ring_size(ring);
     end
   endfunction
@@ -341,17 +344,46 @@ module ptd_tb_driver
     end
   endtask
 
+  // Encode output bits per cycle from the write response that carries the
+  // fourth completion record to the one that carries the last, over the jobs
+  // of the records in between. Each record is one beat, and records are
+  // written in ring order, so the beats of the responses count them off. Only
+  // encode cases without record errors are timed this way.
+  function automatic void steady_window(output longint unsigned cycles,
+                                        output longint unsigned bits);
+    longint unsigned done_at [$];
+    int unsigned     records;
+    for (int n = 0; n < u_mem.b_log[WID_CPL].size(); n++) begin
+      repeat (u_mem.b_log[WID_CPL][n].beats) done_at.push_back(u_mem.b_log[WID_CPL][n].when);
+    end
+    records = done_at.size();
+    cycles  = 0;
+    bits    = 0;
+    if (records < 5 || records != encode_bits.size()) begin
+      fail($sformatf(
+           "steady window needs one record per encode job: %0d records, %0d jobs",
+           records,
+           encode_bits.size()
+           ));
+      return;
+    end
+    cycles = done_at[records-1] - done_at[3];
+    for (int n = 4; n < records; n++) bits += encode_bits[n];
+  endfunction
+
   // Prints the performance line and checks the limits given by plusargs
   function automatic void report_perf();
     longint unsigned last_b = u_mem.last_b_cycle[WID_CPL];
     longint unsigned cycles = last_b - first_doorbell;
+    longint unsigned bits = decode_bits;
     real             rate;
     real             min_rate;
     longint unsigned max_cycles;
     if (!doorbell_seen || last_b <= first_doorbell) fail("no doorbell or no completion to time");
-    rate = real'(decode_bits) / real'(cycles);
-    $display("PERF %s cycles=%0d bits=%0d bits_per_cycle=%0.3f", test_name, cycles, decode_bits,
-             rate);
+    if ($test$plusargs("perf_steady")) steady_window(cycles, bits);
+    if (cycles == 0) fail("empty performance window");
+    rate = real'(bits) / real'(cycles);
+    $display("PERF %s cycles=%0d bits=%0d bits_per_cycle=%0.3f", test_name, cycles, bits, rate);
     if ($value$plusargs("perf_min_rate=%f", min_rate) && rate < min_rate) begin
       fail($sformatf("%0.3f bits per cycle, below %0.3f", rate, min_rate));
     end
