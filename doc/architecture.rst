@@ -324,6 +324,32 @@ K = 504, two would give 15.6, so the chained start is needed. Behind a
 writes in flight (about 215 cycles of round trip over 33 cycles per job),
 against 8 transfer slots of each DMA encoder client.
 
+The rates measured behind a 200-cycle memory are listed below. The unit runs
+put the encoder alone behind a port model that keeps up to 16 transfers per
+port in flight. The top-level runs time the steady state from the write
+response of the fourth completion record to that of the last, and place each
+buffer at a random offset in a region of its own, except
+``enc_stream_k504_packed``, whose inputs follow each other at a stride of 63
+bytes and outputs at a stride of 67 bytes.
+
+==========================================  ==============================  ==============
+Run                                         Case                            Bits per cycle
+==========================================  ==============================  ==============
+``make test-enc`` (perf504)                 32 jobs, K = 504, E = 531       16.59
+``make test-enc`` (perf095)                 8 jobs, K = 6,144, E = 6,468    16.84
+``make test-enc`` (perf)                    8 jobs, K = 6,144, E = 18,444   48.03
+``make test-top`` (enc_stream_k504)         64 jobs, K = 504, E = 531       1.93
+``make test-top`` (enc_stream_k504_packed)  as above, packed buffers        1.93
+``make test-top`` (enc_stream_e30720)       16 jobs, K = 6,144, E = 30,720  62.45
+``make test-top`` (enc_stream_e18444)       16 jobs, K = 6,144, E = 18,444  48.03
+``make test-top`` (enc_stream_e6468)        16 jobs, K = 6,144, E = 6,468   16.83
+==========================================  ==============================  ==============
+
+The top-level K = 504 runs were measured with DMA clients that take one
+transfer at a time and a job queue that fetches one descriptor per transfer,
+so each job waited for its memory round trips there. The K = 6,144 runs are
+bound by the encode stage, as the budget shows.
+
 7.7 Buffers
 -----------
 
