@@ -166,7 +166,9 @@ module ptd_enc_lanes
 
   assign group_is_last = group == job_groups - 1'b1;
   assign group_done = active && loaded && (pending & ~grant) == '0;
-  assign finishing = group_done && group_is_last && !job_table;
+  // A QPP group is never held by a bank conflict, so the chained start does
+  // not wait for the conflict check
+  assign finishing = active && loaded && group_is_last && !job_table;
   assign rows_done = group_done && group_is_last;
   assign idle = !active && !outcome_pending;
   assign next_group = group_done ? group + 1'b1 : group;
