@@ -4,6 +4,8 @@
 # =============================================================================
 
 import argparse
+import hashlib
+import json
 import math
 import os
 import sys
@@ -28,15 +30,38 @@ F1, F2     = 263, 480
 HALVES     = 12
 TARGET_FER = 1e-2
 TARGET_GAP = 0.3
-
-# frames per task, sized to what each decoder runs fastest at
-CHUNK = {"float": 50, "fixed": 25}
 E          = ratematch.ncb_of(K, MEMORY)
 
+# Every model decodes the same frames: chunk c of a point always holds the
+# same bits and noise, whatever the model or its settings.
+CHUNK      = 25
+SEED_NAME  = "accuracy-awgn"
+BOOTSTRAPS = 2000
 
-def frames(ebn0_db, seed, count, gain):
-    """Information bits, real LLRs and quantised 8-bit LLRs of count frames."""
-    rng = np.random.default_rng(seed)
+# Recommended settings, also the defaults of make accuracy
+SCALE_DEFAULT = "12"
+GAIN_DEFAULT  = 6.0
+
+# Variants that each lift one limit of the fixed-point decoder
+VARIANTS = {
+    "fixed":    "bit-exact fixed-point decoder",
+    "whole":    "fixed point, one window and one sub-window over the whole block",
+    "wide_lsa": "fixed point, Ls + La not saturated",
+    "wide_ext": "fixed point, extrinsic not saturated",
+    "wide_in":  "fixed point, decoder input saturated to 8 bits instead of 6",
+    "maxlog":   "unquantised max-log-MAP, whole block, scaled extrinsic",
+    "float":    "unquantised log-MAP, whole block, unscaled extrinsic (reference)",
+}
+
+
+def chunk_seed(ebn0_db, chunk):
+    text = f"{SEED_NAME}/{ebn0_db:.3f}/{chunk}"
+    return int.from_bytes(hashlib.sha256(text.encode()).digest()[:8], "little")
+
+
+def frames(ebn0_db, chunk, count, gain):
+    """Information bits, real LLRs and quantised 8-bit LLRs of one chunk."""
+    rng = np.random.default_rng(chunk_seed(ebn0_db, chunk))
     pi = qpp.qpp_permutation(K, F1, F2)
     bits = rng.integers(0, 2, (count, K)).astype(np.uint8)
     tx = encoder.circular_buffer(bits, K, MEMORY, POLY_FB, POLY_FF, pi)
@@ -47,17 +72,76 @@ def frames(ebn0_db, seed, count, gain):
     return pi, bits, llr, quantised
 
 
+def parse_scale(text):
+    """SCALE of the 32 half-iterations from a list; the last value repeats."""
+    values = [int(v) for v in text.split(",")]
+    if not all(0 <= v <= 16 for v in values):
+        raise ValueError(f"scale values must be 0 to 16: {text}")
+    return (values + [values[-1]] * 32)[:32]
+
+
+def settings_key(variant, args):
+    if variant == "float":
+        return "float"
+    key = f"{variant} scale={','.join(map(str, parse_scale(args.scale)[:HALVES]))}"
+    if variant != "maxlog":
+        key += f" gain={args.gain:g} in_shift={args.in_shift} dec_shift={args.dec_shift} windows={args.windows}"
+    return key
+
+
+# =============================================================================
+# Decoding
+# =============================================================================
+
+def fixed_hd(variant, quantised, pi, scale, in_shift, dec_shift, windows):
+    saved = decoder.SUBWIN, decoder.LSA_BITS, decoder.EXT_BITS
+    try:
+        if variant == "whole":
+            decoder.SUBWIN, windows = K, 1
+        elif variant == "wide_lsa":
+            decoder.LSA_BITS = 16
+        elif variant == "wide_ext":
+            decoder.EXT_BITS = 16
+        acc = ratematch.derate(quantised, K, MEMORY, 0, 1, 1, in_shift, ratematch.HARQ_OFF)
+        if variant == "wide_in":
+            d = ratematch.sat(ratematch.round_shift(acc, dec_shift), 8)
+        else:
+            d = ratematch.dec_input(acc, dec_shift)
+        return decoder.decode(d, K, MEMORY, POLY_FB, POLY_FF, pi, windows, scale, HALVES)["hd"]
+    finally:
+        decoder.SUBWIN, decoder.LSA_BITS, decoder.EXT_BITS = saved
+
+
 def run_chunk(task):
-    model, ebn0_db, seed, count, gain, scale, dec_shift = task
-    pi, bits, llr, quantised = frames(ebn0_db, seed, count, gain)
-    if model == "fixed":
-        acc = ratematch.derate(quantised, K, MEMORY, 0, 1, 1, 0, ratematch.HARQ_OFF)
-        d = ratematch.dec_input(acc, dec_shift)
-        hd = decoder.decode(d, K, MEMORY, POLY_FB, POLY_FF, pi, 0, scale, HALVES)["hd"]
-    else:
+    key, variant, ebn0_db, chunk, settings = task
+    pi, bits, llr, quantised = frames(ebn0_db, chunk, CHUNK, settings["gain"])
+    scale = settings["scale"]
+    if variant == "float":
         hd = floatmap.decode_float(llr, K, MEMORY, POLY_FB, POLY_FF, pi, HALVES)
+    elif variant == "maxlog":
+        hd = floatmap.decode_float(llr, K, MEMORY, POLY_FB, POLY_FF, pi, HALVES,
+                                   maxlog=True, scale=[v / 16 for v in scale])
+    else:
+        hd = fixed_hd(variant, quantised, pi, scale, settings["in_shift"], settings["dec_shift"],
+                      settings["windows"])
     wrong = hd != bits
-    return model, ebn0_db, count, int(wrong.any(axis=1).sum()), int(wrong.sum())
+    failed = [int(i) for i in np.flatnonzero(wrong.any(axis=1))]
+    return dict(key=key, ebn0=ebn0_db, chunk=chunk, frames=CHUNK, failed=failed,
+                bit_errors=int(wrong.sum()))
+
+
+# =============================================================================
+# Result cache
+# =============================================================================
+
+def load_cache(path):
+    entries = {}
+    if path and os.path.exists(path):
+        with open(path) as src:
+            for line in src:
+                entry = json.loads(line)
+                entries[(entry["key"], round(entry["ebn0"], 3), entry["chunk"])] = entry
+    return entries
 
 
 # =============================================================================
@@ -65,93 +149,166 @@ def run_chunk(task):
 # =============================================================================
 
 def crossing(points):
-    """Eb/N0 where FER falls through the target, by log-linear interpolation."""
-    points = sorted(points)
-    for (x0, f0, n0), (x1, f1, n1) in zip(points, points[1:]):
-        if f0 >= TARGET_FER > f1:
-            f1 = max(f1, 0.5 / n1)
-            y0, y1 = math.log10(f0), math.log10(f1)
-            return x0 + (x1 - x0) * (math.log10(TARGET_FER) - y0) / (y1 - y0)
-    return None
+    """Eb/N0 where FER falls through the target.
+
+    A line is fitted to log10(FER) over the points on either side of the
+    target, weighted by their error counts.
+    """
+    points = sorted(p for p in points if p[1] > 0)
+    above = [p for p in points if p[1] >= TARGET_FER]
+    below = [p for p in points if p[1] < TARGET_FER]
+    if not above or not below:
+        return None
+    chosen = above[-2:] + below[:2]
+    x = np.array([p[0] for p in chosen])
+    y = np.log10([p[1] for p in chosen])
+    w = np.array([p[1] * p[2] for p in chosen])
+    slope, offset = np.polyfit(x, y, 1, w=np.sqrt(w))
+    if slope >= 0:
+        return None
+    return (math.log10(TARGET_FER) - offset) / slope
+
+
+def bootstrap(points, rng):
+    """Standard deviation of the crossing from binomial resampling."""
+    values = []
+    for _ in range(BOOTSTRAPS):
+        draw = [(x, rng.binomial(n, f) / n, n) for x, f, n in points]
+        value = crossing(draw)
+        if value is not None:
+            values.append(value)
+    if len(values) < BOOTSTRAPS // 2:
+        return None
+    return float(np.std(values))
 
 
 def grid(text):
-    lo, hi, step = (float(v) for v in text.split(":"))
-    count = int(round((hi - lo) / step)) + 1
-    return [round(lo + i * step, 3) for i in range(count)]
+    """Points as lo:hi:step or a comma list; point:frames sets the frame count."""
+    out = []
+    for item in filter(None, text.split(",")):
+        if item.count(":") == 2:
+            lo, hi, step = (float(v) for v in item.split(":"))
+            count = int(round((hi - lo) / step)) + 1
+            out += [(round(lo + i * step, 3), None) for i in range(count)]
+        elif ":" in item:
+            point, count = item.split(":")
+            out.append((round(float(point), 3), int(count)))
+        else:
+            out.append((round(float(item), 3), None))
+    return out
 
+
+# =============================================================================
+# Main
+# =============================================================================
 
 def main():
     parser = argparse.ArgumentParser(description="FER against Eb/N0 for both decoder models.")
     parser.add_argument("--frames", type=int, default=2000, help="frames per point")
-    parser.add_argument("--fixed-points", default="0.70:0.95:0.05", help="lo:hi:step in dB")
-    parser.add_argument("--float-points", default="0.40:0.65:0.05", help="lo:hi:step in dB")
-    parser.add_argument("--scale", type=int, default=12, help="extrinsic scale in 1/16")
-    parser.add_argument("--gain", type=float, default=6.0, help="LLR quantisation gain")
+    parser.add_argument("--fixed-points", default="0.70:0.80:0.05,0.85:4000,0.90:4000,0.95")
+    parser.add_argument("--float-points", default="0.45,0.50:4000,0.55:4000,0.60:4000,0.65")
+    parser.add_argument("--variant", default="fixed", choices=sorted(set(VARIANTS) - {"float"}))
+    parser.add_argument("--scale", default=SCALE_DEFAULT,
+                        help="SCALE per half-iteration in 1/16, comma list, last value repeats")
+    parser.add_argument("--gain", type=float, default=GAIN_DEFAULT, help="LLR quantisation gain")
+    parser.add_argument("--in-shift", type=int, default=0)
     parser.add_argument("--dec-shift", type=int, default=0)
-    parser.add_argument("--procs", type=int, default=os.cpu_count())
+    parser.add_argument("--windows", type=int, default=0)
+    parser.add_argument("--procs", type=int, default=3)
+    parser.add_argument("--cache", default="", help="JSON-lines file of chunk results")
     parser.add_argument("--out", default="accuracy.txt")
     args = parser.parse_args()
 
-    scale = [args.scale] * 32
+    settings = dict(scale=parse_scale(args.scale), gain=args.gain, in_shift=args.in_shift,
+                    dec_shift=args.dec_shift, windows=args.windows)
+    keys = {"float": settings_key("float", args), "fixed": settings_key(args.variant, args)}
+    variants = {"float": "float", "fixed": args.variant}
+    cache = load_cache(args.cache)
+
     tasks = []
-    for model, text in (("float", args.float_points), ("fixed", args.fixed_points)):
-        for ebn0_db in grid(text):
-            for start in range(0, args.frames, CHUNK[model]):
-                count = min(CHUNK[model], args.frames - start)
-                seed = int(round(ebn0_db * 1000)) * 100003 + start
-                tasks.append((model, ebn0_db, seed, count, args.gain, scale, args.dec_shift))
+    plan = {}
+    for role, text in (("float", args.float_points), ("fixed", args.fixed_points)):
+        for ebn0_db, count in grid(text):
+            count = count or args.frames
+            chunks = -(-count // CHUNK)
+            plan[(role, ebn0_db)] = chunks
+            for chunk in range(chunks):
+                if (keys[role], ebn0_db, chunk) not in cache:
+                    tasks.append((keys[role], variants[role], ebn0_db, chunk, settings))
 
     began = time.time()
-    totals = {}
-    with Pool(args.procs) as pool:
-        for model, ebn0_db, count, frame_errors, bit_errors in pool.imap_unordered(run_chunk, tasks):
-            entry = totals.setdefault((model, ebn0_db), [0, 0, 0])
-            entry[0] += count
-            entry[1] += frame_errors
-            entry[2] += bit_errors
+    if tasks:
+        log = open(args.cache, "a") if args.cache else None
+        with Pool(args.procs) as pool:
+            for entry in pool.imap_unordered(run_chunk, tasks):
+                cache[(entry["key"], entry["ebn0"], entry["chunk"])] = entry
+                if log:
+                    log.write(json.dumps(entry) + "\n")
+                    log.flush()
+        if log:
+            log.close()
     elapsed = time.time() - began
 
-    # report
-    curves = {"fixed": [], "float": []}
-    for (model, ebn0_db), (count, frame_errors, _) in totals.items():
-        curves[model].append((ebn0_db, frame_errors / count, count))
-    at_target = {model: crossing(points) for model, points in curves.items()}
+    # totals per point
+    rows = []
+    curves = {"float": [], "fixed": []}
+    for (role, ebn0_db), chunks in sorted(plan.items(), key=lambda i: (i[0][0] != "float", i[0][1])):
+        entries = [cache[(keys[role], ebn0_db, c)] for c in range(chunks)]
+        count = sum(e["frames"] for e in entries)
+        frame_errors = sum(len(e["failed"]) for e in entries)
+        bit_errors = sum(e["bit_errors"] for e in entries)
+        rows.append((ebn0_db, role, count, frame_errors, bit_errors))
+        curves[role].append((ebn0_db, frame_errors / count, count))
 
+    rng = np.random.default_rng(chunk_seed(0.0, -1))
+    at_target = {role: crossing(points) for role, points in curves.items()}
+    spread = {role: bootstrap(points, rng) for role, points in curves.items()}
+
+    scale = parse_scale(args.scale)[:HALVES]
     lines = [
         "Pinios-TDEC decoder accuracy",
         "",
         f"K {K}, memory {MEMORY}, POLY_FB 0x{POLY_FB:X}, POLY_FF 0x{POLY_FF:X}, QPP f1 {F1} f2 {F2}",
         f"E {E} (rate {K / E:.4f}, all positions sent), BPSK over AWGN, {HALVES} half-iterations, "
         "early stop off",
-        f"Fixed point: windows {decoder.resolve_windows(K, 0)}, "
-        f"SCALE {args.scale}/16 in every half-iteration, "
-        f"LLR = clip(round({args.gain} * 2y/sigma^2), -128, 127), IN_SHIFT 0, DEC_SHIFT {args.dec_shift}",
-        "Floating point: whole-block log-MAP with max* = max + log(1 + exp(-|x - y|)), unscaled extrinsic, "
-        "unquantised LLRs",
-        f"Frames per point: {args.frames}, run time {elapsed:.0f} s on {args.procs} processes",
+        f"Fixed: {VARIANTS[args.variant]}",
+        f"  windows {decoder.resolve_windows(K, args.windows)}, SCALE[0..{HALVES - 1}] "
+        f"{' '.join(map(str, scale))} (1/16)",
+        f"  LLR = clip(round({args.gain:g} * 2y/sigma^2), -128, 127), IN_SHIFT {args.in_shift}, "
+        f"DEC_SHIFT {args.dec_shift}",
+        f"Float: {VARIANTS['float']}",
+        f"Frames: seed {SEED_NAME}, {CHUNK} frames a chunk, the same frames for every model",
+        f"Run time {elapsed:.0f} s on {args.procs} processes for {len(tasks)} new chunks",
         "",
         "Eb/N0 dB  model  frames  frame errors  FER        BER",
     ]
-    for (model, ebn0_db), (count, frame_errors, bit_errors) in sorted(totals.items(), key=lambda i: i[0][::-1]):
-        lines.append(f"{ebn0_db:8.2f}  {model:<5}  {count:6d}  {frame_errors:12d}  "
+    for ebn0_db, role, count, frame_errors, bit_errors in rows:
+        lines.append(f"{ebn0_db:8.2f}  {role:<5}  {count:6d}  {frame_errors:12d}  "
                      f"{frame_errors / count:.3e}  {bit_errors / (count * K):.3e}")
     lines.append("")
-    for model in ("float", "fixed"):
-        value = at_target[model]
-        text = f"{value:.3f} dB" if value is not None else "not bracketed by the points run"
-        lines.append(f"Eb/N0 at FER {TARGET_FER:g}, {model}: {text}")
+    for role in ("float", "fixed"):
+        value = at_target[role]
+        if value is None:
+            lines.append(f"Eb/N0 at FER {TARGET_FER:g}, {role}: not bracketed by the points run")
+        else:
+            sigma = spread[role]
+            text = f" +/- {sigma:.3f}" if sigma is not None else ""
+            lines.append(f"Eb/N0 at FER {TARGET_FER:g}, {role}: {value:.3f}{text} dB")
     if None not in at_target.values():
         gap = at_target["fixed"] - at_target["float"]
-        verdict = "PASS" if gap <= TARGET_GAP else "FAIL"
-        lines.append(f"Gap {gap:.3f} dB against a target of {TARGET_GAP} dB: {verdict}")
+        sigma = math.hypot(spread["fixed"] or 0.0, spread["float"] or 0.0)
+        verdict = "PASS" if gap + 2 * sigma <= TARGET_GAP else "FAIL"
+        lines.append(f"Gap {gap:.3f} +/- {sigma:.3f} dB (one standard deviation) against a target of "
+                     f"{TARGET_GAP} dB: {verdict} (gap plus two standard deviations)")
     else:
         lines.append("Gap not measured: widen the Eb/N0 points")
+        verdict = "FAIL"
     report = "\n".join(lines) + "\n"
     with open(args.out, "w") as out:
         out.write(report)
     print(report, end="")
+    return 0 if verdict == "PASS" else 1
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -334,6 +334,26 @@ def test_fixed_matches_float():
         assert np.array_equal(fixed, bits)
 
 
+def test_bcjr_matches_logmap():
+    rng = np.random.default_rng(12)
+    k = 512
+    pi = qpp.qpp_permutation(k, *qpp.qpp_coefficients(k))
+    for memory, fb, ff in CODES[:2]:
+        _, lam, _ = noisy_input(rng, k, memory, fb, ff, pi, 0.5)
+        inputs = decoder.split_input(lam[None, :], k, memory)
+        trellis = decoder.Trellis(fb, ff)
+        tail = floatmap._tail(inputs["lt1"], inputs["lq1"], memory, trellis)
+        prior = rng.normal(0.0, 4.0, (1, k))
+        reference, _ = floatmap.siso_logmap(trellis, inputs["ls"], prior, inputs["lp1"], tail)
+        fast, _ = floatmap.siso_bcjr(trellis, inputs["ls"], prior, inputs["lp1"], tail)
+        assert np.abs(reference - fast).max() < 1e-9
+        for bcjr in (False, True):
+            hd = floatmap.decode_float(lam, k, memory, fb, ff, pi, 6, bcjr=bcjr)
+            if bcjr:
+                assert np.array_equal(hd, previous)
+            previous = hd
+
+
 def test_early_stop():
     rng = np.random.default_rng(11)
     k, memory = 512, 3
