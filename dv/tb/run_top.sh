@@ -2,13 +2,14 @@
 # =============================================================================
 # run_top.sh : run the top-level test list and summarize
 # =============================================================================
-# Usage: run_top.sh LIST BUILD. TOP_JOBS sets the number of parallel runs.
+# Usage: run_top.sh LIST BUILD. TOP_JOBS sets the number of parallel runs and
+# TOP_OUT the result directory.
 set -u
 list=$1
 build=$2
 known=dv/tests/known_fail.txt
 jobs=${TOP_JOBS:-$(nproc)}
-out=$build/top
+out=${TOP_OUT:-$build/top}
 mkdir -p "$out"
 rm -f "$out"/*.result
 
