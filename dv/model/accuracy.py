@@ -46,6 +46,8 @@ GAIN_DEFAULT  = 6.0
 VARIANTS = {
     "fixed":    "bit-exact fixed-point decoder",
     "whole":    "fixed point, one window and one sub-window over the whole block",
+    "nosub":    "fixed point, backward recursion over the whole window (no sub-windows)",
+    "onewin":   "fixed point, one window of K steps with sub-windows",
     "wide_lsa": "fixed point, Ls + La not saturated",
     "wide_ext": "fixed point, extrinsic not saturated",
     "wide_in":  "fixed point, decoder input saturated to 8 bits instead of 6",
@@ -96,8 +98,10 @@ def settings_key(variant, args):
 def fixed_hd(variant, quantised, pi, scale, in_shift, dec_shift, windows):
     saved = decoder.SUBWIN, decoder.LSA_BITS, decoder.EXT_BITS
     try:
-        if variant == "whole":
-            decoder.SUBWIN, windows = K, 1
+        if variant in ("whole", "nosub"):
+            decoder.SUBWIN = K
+        if variant in ("whole", "onewin"):
+            windows = 1
         elif variant == "wide_lsa":
             decoder.LSA_BITS = 16
         elif variant == "wide_ext":

@@ -30,7 +30,7 @@ FRAME_LIST   := $(BUILD)/frames/list.txt
 cases: $(FRAME_SUBSET:%=$(BUILD)/cases/%/info.txt)
 
 $(BUILD)/cases/frame_%/info.txt: $(MODEL_SRC)
-	$(PYTHON) -B $(MODEL_DIR)/gen_frames.py $(BUILD)/cases --only $$((10#$*)) > /dev/null
+	$(PYTHON) -B $(MODEL_DIR)/gen_frames.py $(BUILD)/cases --only $* > /dev/null
 
 frames-cases: $(MODEL_SRC)
 	mkdir -p $(BUILD)/frames
