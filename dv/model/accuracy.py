@@ -39,7 +39,7 @@ SEED_NAME  = "accuracy-awgn"
 BOOTSTRAPS = 2000
 
 # Recommended settings, also the defaults of make accuracy
-SCALE_DEFAULT = "12"
+SCALE_DEFAULT = "8,9,10,11,12,13,14"
 GAIN_DEFAULT  = 6.0
 
 # Variants that each lift one limit of the fixed-point decoder
@@ -209,8 +209,8 @@ def grid(text):
 def main():
     parser = argparse.ArgumentParser(description="FER against Eb/N0 for both decoder models.")
     parser.add_argument("--frames", type=int, default=2000, help="frames per point")
-    parser.add_argument("--fixed-points", default="0.70:0.80:0.05,0.85:4000,0.90:4000,0.95")
-    parser.add_argument("--float-points", default="0.45,0.50:4000,0.55:4000,0.60:4000,0.65")
+    parser.add_argument("--fixed-points", default="0.80,0.85", help="Eb/N0 points in dB")
+    parser.add_argument("--float-points", default="0.50,0.55", help="Eb/N0 points in dB")
     parser.add_argument("--variant", default="fixed", choices=sorted(set(VARIANTS) - {"float"}))
     parser.add_argument("--scale", default=SCALE_DEFAULT,
                         help="SCALE per half-iteration in 1/16, comma list, last value repeats")
