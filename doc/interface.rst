@@ -662,6 +662,31 @@ The sign flips of half-iteration h are the number of addresses with
 hd_h(a) different from hd_(h-1)(a). For h = 0 the comparison is with the
 channel decision, 1 when Ls(a) < 0.
 
+9.8 Recommended settings
+------------------------
+
+Firmware should program the settings below for LLRs of BPSK or QPSK symbols.
+They were chosen with the bit-exact model at K = 6,144, rate 1/3 and six
+iterations over AWGN. Other codes, block sizes and rates have not been
+measured.
+
+============  ==================================================================
+Setting       Recommended value
+============  ==================================================================
+Input LLRs    Six times the channel LLR 2y/sigma^2, rounded and limited to
+              -127 to 127
+IN_SHIFT      0
+DEC_SHIFT     0
+SCALE[h]      8, 9, 10, 11, 12 and 13 for h = 0 to 5, and 14 from h = 6 on
+============  ==================================================================
+
+The scale factor starts low because every backward recursion of a
+constituent's first run starts from a zero vector at its sub-window end, so
+the first extrinsic values are less reliable than later ones. A front end
+that delivers another LLR scale should use IN_SHIFT or DEC_SHIFT to bring the
+decoder input to about this scale. Input gains from 5 to 7 gave the same
+frame error rate within the measurement noise.
+
 10. Iteration control and CRC
 =============================
 
