@@ -48,6 +48,7 @@ VARIANTS = {
     "whole":    "fixed point, one window and one sub-window over the whole block",
     "nosub":    "fixed point, backward recursion over the whole window (no sub-windows)",
     "onewin":   "fixed point, one window of K steps with sub-windows",
+    "warmup":   "fixed point, each sub-window's backward start from a pass over the next sub-window",
     "wide_lsa": "fixed point, Ls + La not saturated",
     "wide_ext": "fixed point, extrinsic not saturated",
     "wide_in":  "fixed point, decoder input saturated to 8 bits instead of 6",
@@ -95,9 +96,27 @@ def settings_key(variant, args):
 # Decoding
 # =============================================================================
 
+def warmup_core(trellis, ls, la, lp, alpha0, beta_ends):
+    """siso_core with a warm-up pass over the next sub-window.
+
+    The backward start of every sub-window but the last of a window is the
+    vector that the next sub-window reaches from its own start vector in the
+    same run.
+    """
+    *_, starts = CORE(trellis, ls, la, lp, alpha0, beta_ends)
+    ends = np.array(beta_ends, dtype=np.int64)
+    ends[:-1] = starts[1:]
+    return CORE(trellis, ls, la, lp, alpha0, ends)
+
+
+CORE = decoder.siso_core
+
+
 def fixed_hd(variant, quantised, pi, scale, in_shift, dec_shift, windows):
     saved = decoder.SUBWIN, decoder.LSA_BITS, decoder.EXT_BITS
     try:
+        if variant == "warmup":
+            decoder.siso_core = warmup_core
         if variant in ("whole", "nosub"):
             decoder.SUBWIN = K
         if variant in ("whole", "onewin"):
@@ -114,6 +133,7 @@ def fixed_hd(variant, quantised, pi, scale, in_shift, dec_shift, windows):
         return decoder.decode(d, K, MEMORY, POLY_FB, POLY_FF, pi, windows, scale, HALVES)["hd"]
     finally:
         decoder.SUBWIN, decoder.LSA_BITS, decoder.EXT_BITS = saved
+        decoder.siso_core = CORE
 
 
 def run_chunk(task):
