@@ -229,8 +229,8 @@ def grid(text):
 def main():
     parser = argparse.ArgumentParser(description="FER against Eb/N0 for both decoder models.")
     parser.add_argument("--frames", type=int, default=2000, help="frames per point")
-    parser.add_argument("--fixed-points", default="0.80,0.85", help="Eb/N0 points in dB")
-    parser.add_argument("--float-points", default="0.50,0.55", help="Eb/N0 points in dB")
+    parser.add_argument("--fixed-points", default="0.80:4000,0.85:4000,0.90", help="Eb/N0 points in dB")
+    parser.add_argument("--float-points", default="0.50:4000,0.55:4000", help="Eb/N0 points in dB")
     parser.add_argument("--variant", default="fixed", choices=sorted(set(VARIANTS) - {"float"}))
     parser.add_argument("--scale", default=SCALE_DEFAULT,
                         help="SCALE per half-iteration in 1/16, comma list, last value repeats")
