@@ -6,17 +6,34 @@ WORK        ?= $(abspath ../build/syn/$(DESIGN_NAME))
 FLOW        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
               DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK) FLOW_VARIANT=base
 
-.PHONY: synth floorplan pnr timing
+# Units of ptd_top laid out one by one; one SISO engine stands for the eight
+PNR_UNITS ?= ptd_csr_flat ptd_iter_ctrl_flat ptd_output_flat ptd_job_queue_flat \
+             ptd_agu_flat ptd_llr_store_flat ptd_ext_store_flat ptd_derm_flat \
+             ptd_perm_net_flat ptd_dma_flat ptd_encoder_flat ptd_siso_engine \
+             ptd_siso_array_flat
 
+.PHONY: synth floorplan pnr pnr-all timing
+
+# Synthesis followed by the setup summary at the slow corner
 synth:
 	test -n "$(FLOW_HOME)"
 	$(FLOW) synth
+	$(MAKE) timing TIMING_STAGE=1_synth
 
 floorplan:
 	$(FLOW) floorplan
 
+# One unit to the end of the flow, then routed nets and slack per corner
 pnr:
-	$(FLOW) grt
+	test -n "$(FLOW_HOME)"
+	$(FLOW) finish
+	$(FLOW) run RUN_SCRIPT=$(abspath signoff.tcl) RUN_LOG_NAME_STEM=signoff
+
+pnr-all:
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit) || exit 1; \
+	done
+	../scripts/pnr_report.sh $(abspath ../build/syn) $(PNR_UNITS)
 
 # Stage to time (1_synth, 2_1_floorplan or 3_place)
 TIMING_STAGE ?= 1_synth

@@ -1,37 +1,58 @@
 # =============================================================================
 # config.mk : OpenROAD flow configuration for ASAP7
 # =============================================================================
-export PLATFORM    = asap7
-export DESIGN_NAME ?= ptd_top
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= ptd_top
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-PTD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PTD_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 PTD_FILES := $(shell sed -n 's|^rtl/|$(PTD_ROOT)/rtl/|p' $(PTD_ROOT)/rtl/ptd_default.f)
 
-# Flat-port wrappers for units with interface ports come in by PTD_EXTRA_FILES
-export VERILOG_FILES = $(PTD_FILES) \
-                       $(PTD_ROOT)/rtl/asap7/ptd_ram_sp_asap7.sv \
-                       $(PTD_ROOT)/rtl/asap7/ptd_ram_1r1w_asap7.sv \
-                       $(PTD_EXTRA_FILES)
+# Units with interface ports are laid out through their flat-port wrappers
+export VERILOG_FILES   = $(PTD_FILES) \
+                         $(PTD_ROOT)/rtl/asap7/ptd_ram_sp_asap7.sv \
+                         $(PTD_ROOT)/rtl/asap7/ptd_ram_1r1w_asap7.sv \
+                         $(wildcard $(PTD_ROOT)/syn/ptd_*_flat.sv)
 export VERILOG_DEFINES = -DPTD_ASAP7_MACROS
-export SDC_FILE = $(PTD_ROOT)/syn/constraint.sdc
+export SDC_FILE        = $(PTD_ROOT)/syn/constraint.sdc
 
+# =============================================================================
+# Synthesis
+# =============================================================================
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
-export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     =
 
-export CORNER  = WC
-export CORNERS = WC BC
+# The whole top keeps its hierarchy for the per-unit breakdown
+ifeq ($(DESIGN_NAME),ptd_top)
+export SYNTH_HIERARCHICAL = 1
+endif
+
+# =============================================================================
+# Corners and macros
+# =============================================================================
+export CORNER       = WC
+export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 PTD_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x34 \
              fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS = $(foreach m,$(PTD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(PTD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export GDS_ALLOW_EMPTY = fake.*
+export ADDITIONAL_LEFS  = $(foreach m,$(PTD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(PTD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.55
+# =============================================================================
+# Floorplan
+# =============================================================================
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
+
+# Units with several thousand ports need a die edge long enough for their pins
+PTD_WIDE_UNITS = ptd_dma_flat ptd_perm_net_flat ptd_siso_array_flat ptd_ext_store_flat \
+                 ptd_llr_store_flat
+ifneq ($(filter $(DESIGN_NAME),$(PTD_WIDE_UNITS)),)
+export CORE_UTILIZATION = 15
+export PLACE_DENSITY    = 0.45
+endif
