@@ -26,7 +26,7 @@ VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 VSIM_RUN   := +verilator+rand+reset+2
 
 .PHONY: all ci lint lint-default lint-minimal test elab elab-default elab-minimal \
-        test-ram test-regs mutants mutants-draw accuracy synth clean
+        test-ram test-regs mutants mutants-draw accuracy synth pnr clean
 
 all: ci
 
@@ -76,6 +76,7 @@ include dv/unit/jq/jq.mk
 include dv/model/model.mk
 include dv/tb/tb.mk
 include formal/formal.mk
+include dv/gl/gl.mk
 
 test:
 	@mkdir -p $(BUILD)
@@ -113,6 +114,10 @@ mutants:
 # =============================================================================
 synth:
 	$(MAKE) -C syn synth
+
+# Layout of every unit of ptd_top, one at a time, and the sign-off table
+pnr:
+	$(MAKE) -C syn pnr-all
 
 clean:
 	rm -rf $(BUILD)

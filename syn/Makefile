@@ -33,7 +33,7 @@ pnr-all:
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) pnr DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit) || exit 1; \
 	done
-	../scripts/pnr_report.sh $(abspath ../build/syn) $(PNR_UNITS)
+	../scripts/pnr_report.py $(abspath ../build/syn) $(PNR_UNITS)
 
 # Stage to time (1_synth, 2_1_floorplan or 3_place)
 TIMING_STAGE ?= 1_synth

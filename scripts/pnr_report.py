@@ -1,0 +1,75 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : routed nets, DRC and slack of each laid-out unit
+# =============================================================================
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SIGNOFF = {
+    "design": re.compile(r"design (\S+)$"),
+    "parasitics": re.compile(r"parasitics (spef|global_routing)$"),
+    "nets": re.compile(r"nets (\d+) routed (\d+)$"),
+    "slack": re.compile(r"(setup|hold) (WC|BC) (-?\d+(?:\.\d+)?)$"),
+}
+DRC_LINE = re.compile(r"(violation type: .*|\s+srcs: .*|\s+(comment|congestion information): .*|"
+                      r"\s+bbox = .* on Layer \S+|\s*)$")
+
+
+def read_signoff(path):
+    values = {}
+    for line in path.read_text().splitlines():
+        for key, pattern in SIGNOFF.items():
+            match = pattern.match(line)
+            if match:
+                values.setdefault(key, []).append(match.groups())
+                break
+        else:
+            raise ValueError(f"{path}: unparsed line: {line!r}")
+    slack = {(check, corner): float(value) for check, corner, value in values.get("slack", [])}
+    if "nets" not in values or len(slack) != 2 * len(CORNERS):
+        raise ValueError(f"{path}: nets or slack lines missing")
+    nets, routed = map(int, values["nets"][0])
+    return nets, routed, slack
+
+
+def read_drc(path):
+    count = 0
+    for line in path.read_text().splitlines():
+        if not DRC_LINE.match(line):
+            raise ValueError(f"{path}: unparsed line: {line!r}")
+        count += line.startswith("violation type:")
+    return count
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py BUILD_DIR UNIT...")
+    build = Path(sys.argv[1])
+    failed = False
+
+    # Table
+    heading = ["unit", "nets", "routed", "drc"]
+    heading += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
+    print("  ".join(f"{h:>12}" for h in heading))
+    for unit in sys.argv[2:]:
+        reports = build / unit / "reports" / "asap7" / unit / "base"
+        try:
+            nets, routed, slack = read_signoff(reports / "signoff.rpt")
+            drc = read_drc(reports / "5_route_drc.rpt")
+        except (OSError, ValueError) as error:
+            print(f"{unit:>12}  FAIL {error}")
+            failed = True
+            continue
+        figures = [unit, nets, routed, drc]
+        figures += [f"{slack[(check, corner)]:.1f}" for corner in CORNERS
+                    for check in ("setup", "hold")]
+        passed = routed == nets and drc == 0 and min(slack.values()) >= 0.0
+        failed |= not passed
+        print("  ".join(f"{str(f):>12}" for f in figures) + ("  pass" if passed else "  FAIL"))
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
