@@ -52,14 +52,14 @@ def main():
     # Table
     heading = ["unit", "nets", "routed", "drc"]
     heading += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
-    print("  ".join(f"{h:>12}" for h in heading))
+    print(f"{heading[0]:<20}" + "".join(f"{h:>10}" for h in heading[1:]))
     for unit in sys.argv[2:]:
         reports = build / unit / "reports" / "asap7" / unit / "base"
         try:
             nets, routed, slack = read_signoff(reports / "signoff.rpt")
             drc = read_drc(reports / "5_route_drc.rpt")
         except (OSError, ValueError) as error:
-            print(f"{unit:>12}  FAIL {error}")
+            print(f"{unit:<20}  FAIL {error}")
             failed = True
             continue
         figures = [unit, nets, routed, drc]
@@ -67,7 +67,8 @@ def main():
                     for check in ("setup", "hold")]
         passed = routed == nets and drc == 0 and min(slack.values()) >= 0.0
         failed |= not passed
-        print("  ".join(f"{str(f):>12}" for f in figures) + ("  pass" if passed else "  FAIL"))
+        print(f"{unit:<20}" + "".join(f"{str(f):>10}" for f in figures[1:]) +
+              ("  pass" if passed else "  FAIL"))
     sys.exit(1 if failed else 0)
 
 
