@@ -96,7 +96,7 @@ test-regs:
 test-ram:
 	mkdir -p $(BUILD)/ram
 	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/ram/obj --top-module ptd_ram_tb \
-	  rtl/ptd_ram_sp.sv rtl/ptd_ram_1r1w.sv rtl/asap7/ptd_ram_sp_asap7.sv \
+	  rtl/ptd_ram_sp.sv rtl/ptd_ram_1r1w.sv rtl/ptd_ram_1r1w_mask.sv rtl/asap7/ptd_ram_sp_asap7.sv \
 	  rtl/asap7/ptd_ram_1r1w_asap7.sv syn/models/*.v dv/unit/ram/ptd_ram_tb.sv > $(BUILD)/ram/build.log
 	$(BUILD)/ram/obj/Vptd_ram_tb $(VSIM_RUN) | tee $(BUILD)/ram/run.log
 	grep -q '^PASS ram' $(BUILD)/ram/run.log

@@ -67,6 +67,7 @@ rtl/ptd_perm_blocked.sv
 rtl/ptd_perm_map.sv
 rtl/ptd_perm_net.sv
 rtl/ptd_ram_1r1w.sv
+rtl/ptd_ram_1r1w_mask.sv
 rtl/ptd_ram_sp.sv
 rtl/ptd_rate_match.sv
 rtl/ptd_rm_compact.sv

@@ -57,6 +57,7 @@ rtl/ptd_perm_blocked.sv
 rtl/ptd_perm_map.sv
 rtl/ptd_perm_net.sv
 rtl/ptd_ram_1r1w.sv
+rtl/ptd_ram_1r1w_mask.sv
 rtl/ptd_ram_sp.sv
 rtl/ptd_siso_acs4.sv
 rtl/ptd_siso_array.sv

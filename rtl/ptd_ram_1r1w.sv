@@ -26,6 +26,7 @@ module ptd_ram_1r1w #(
       .clk  (clk),
       .we   (we),
       .waddr(waddr),
+      .wmask('1),
       .wdata(wdata),
       .re   (re),
       .raddr(raddr),

@@ -10,6 +10,7 @@ module ptd_ram_1r1w_asap7 #(
     input  logic              clk,
     input  logic              we,
     input  logic [ADDR_W-1:0] waddr,
+    input  logic [ WIDTH-1:0] wmask,
     input  logic [ WIDTH-1:0] wdata,
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
@@ -22,19 +23,21 @@ module ptd_ram_1r1w_asap7 #(
   localparam int unsigned MACRO_D = (DEPTH > 64) ? 128 : (DEPTH > 32) ? 64 : 32;
   localparam int unsigned MACRO_W = (MACRO_D == 32) ? 46 : 64;
   localparam int unsigned MACRO_A = $clog2(MACRO_D);
-  localparam int unsigned COLS    = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int unsigned ROWS    = (DEPTH + MACRO_D - 1) / MACRO_D;
-  localparam int unsigned ROW_W   = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  logic [ROWS-1:0][COLS*MACRO_W-1:0] row_data;
-  logic [COLS*MACRO_W-1:0]           wdata_wide;
-  logic [MACRO_A-1:0]                macro_waddr;
-  logic [MACRO_A-1:0]                macro_raddr;
-  logic [ROW_W-1:0]                  wrow;
-  logic [ROW_W-1:0]                  rrow;
-  logic [ROW_W-1:0]                  rrow_q;
+  logic [        ROWS-1:0][COLS*MACRO_W-1:0] row_data;
+  logic [COLS*MACRO_W-1:0]                   wdata_wide;
+  logic [COLS*MACRO_W-1:0]                   wmask_wide;
+  logic [     MACRO_A-1:0]                   macro_waddr;
+  logic [     MACRO_A-1:0]                   macro_raddr;
+  logic [       ROW_W-1:0]                   wrow;
+  logic [       ROW_W-1:0]                   rrow;
+  logic [       ROW_W-1:0]                   rrow_q;
 
   assign wdata_wide  = (COLS * MACRO_W)'(wdata);
+  assign wmask_wide  = (COLS * MACRO_W)'(wmask);
   assign macro_waddr = MACRO_A'(waddr);
   assign macro_raddr = MACRO_A'(raddr);
 
@@ -74,7 +77,7 @@ module ptd_ram_1r1w_asap7 #(
             .wen_in   (macro_we),
             .waddr_in (macro_waddr),
             .wdata_in (wdata_wide[c*MACRO_W+:MACRO_W]),
-            .wmask_in ('1),
+            .wmask_in (wmask_wide[c*MACRO_W+:MACRO_W]),
             .ren_in   (macro_re),
             .raddr_in (macro_raddr),
             .rdata_out(macro_rd)
@@ -86,7 +89,7 @@ module ptd_ram_1r1w_asap7 #(
             .wen_in   (macro_we),
             .waddr_in (macro_waddr),
             .wdata_in (wdata_wide[c*MACRO_W+:MACRO_W]),
-            .wmask_in ('1),
+            .wmask_in (wmask_wide[c*MACRO_W+:MACRO_W]),
             .ren_in   (macro_re),
             .raddr_in (macro_raddr),
             .rdata_out(macro_rd)
@@ -98,7 +101,7 @@ module ptd_ram_1r1w_asap7 #(
             .wen_in   (macro_we),
             .waddr_in (macro_waddr),
             .wdata_in (wdata_wide[c*MACRO_W+:MACRO_W]),
-            .wmask_in ('1),
+            .wmask_in (wmask_wide[c*MACRO_W+:MACRO_W]),
             .ren_in   (macro_re),
             .raddr_in (macro_raddr),
             .rdata_out(macro_rd)

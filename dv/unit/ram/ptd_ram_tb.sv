@@ -20,6 +20,7 @@ module ptd_ram_pair_check #(
   logic [ADDR_W-1:0] raddr;
   logic              re;
   logic [ WIDTH-1:0] wdata;
+  logic [ WIDTH-1:0] wmask;
   logic [ WIDTH-1:0] sp_model;
   logic [ WIDTH-1:0] sp_macro;
   logic [ WIDTH-1:0] rw_model;
@@ -55,13 +56,14 @@ module ptd_ram_pair_check #(
       .rdata(sp_macro)
   );
 
-  ptd_ram_1r1w #(
+  ptd_ram_1r1w_mask #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_rw_model (
       .clk  (clk),
       .we   (ce && we),
       .waddr(addr),
+      .wmask(wmask),
       .wdata(wdata),
       .re   (re),
       .raddr(raddr),
@@ -75,6 +77,7 @@ module ptd_ram_pair_check #(
       .clk  (clk),
       .we   (ce && we),
       .waddr(addr),
+      .wmask(wmask),
       .wdata(wdata),
       .re   (re),
       .raddr(raddr),
@@ -107,13 +110,16 @@ module ptd_ram_pair_check #(
         errors++;
         $display("FAIL sp model %0dx%0d addr %0d", DEPTH, WIDTH, check_sp_addr);
       end
-      ce    = ($urandom_range(0, 3) != 0);
+      ce    = ($urandom_range(0, 3) != 0) || (op < DEPTH);
       we    = ($urandom_range(0, 1) != 0) || (op < DEPTH);
       addr  = (op < DEPTH) ? ADDR_W'(op) : ADDR_W'($urandom_range(0, DEPTH - 1));
       raddr = ADDR_W'($urandom_range(0, DEPTH - 1));
       re    = ($urandom_range(0, 1) != 0);
       wdata = WIDTH'({$urandom(), $urandom(), $urandom(), $urandom(),
                       $urandom(), $urandom(), $urandom(), $urandom()});
+      // Rows are filled whole first, then written through random masks
+      wmask = (op < DEPTH) ? '1 : WIDTH'({$urandom(), $urandom(), $urandom(), $urandom(),
+                                          $urandom(), $urandom(), $urandom(), $urandom()});
       check_sp      = ce && !we;
       check_sp_addr = addr;
       check_rw      = re && !(ce && we && addr == raddr);
@@ -133,8 +139,8 @@ endmodule
 module ptd_ram_tb;
 
   logic clk = 1'b0;
-  logic [4:0] done;
-  int errors[5];
+  logic [5:0] done;
+  int errors[6];
 
   always #5 clk = ~clk;
 
@@ -143,11 +149,12 @@ module ptd_ram_tb;
   ptd_ram_pair_check #(.WIDTH(256), .DEPTH(256)) u_buf (.clk(clk), .done(done[2]), .errors(errors[2]));
   ptd_ram_pair_check #(.WIDTH(80), .DEPTH(24)) u_bnd (.clk(clk), .done(done[3]), .errors(errors[3]));
   ptd_ram_pair_check #(.WIDTH(13), .DEPTH(40)) u_small (.clk(clk), .done(done[4]), .errors(errors[4]));
+  ptd_ram_pair_check #(.WIDTH(32), .DEPTH(32)) u_hd (.clk(clk), .done(done[5]), .errors(errors[5]));
 
   initial begin
     int total;
-    do @(posedge clk); while (done != 5'b11111);
-    total = errors[0] + errors[1] + errors[2] + errors[3] + errors[4];
+    do @(posedge clk); while (done != 6'b111111);
+    total = errors[0] + errors[1] + errors[2] + errors[3] + errors[4] + errors[5];
     if (total == 0) begin
       $display("PASS ram");
     end else begin
