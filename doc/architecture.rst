@@ -189,7 +189,25 @@ Arrays over 4,096 bits sit behind ``ptd_ram_sp`` and ``ptd_ram_1r1w``. In
 simulation these are behavioural. With ``PTD_ASAP7_MACROS`` defined they are
 tiled onto the ASAP7 fakeram7 (one port) and fakeregfile (one read, one write)
 macros, whose simulation models are in ``syn/models``. ``make test-ram``
-compares the tiled wrappers with the behavioural ones.
+compares the tiled wrappers with the behavioural ones. ``ptd_ram_1r1w_mask``
+adds a bit write mask, which the fakeregfile macros carry.
+
+The table below lists the arrays over 4,096 bits that are held in flops, with
+the reason each is not a macro.
+
+=================  ==========================  ======  ===================================================
+Unit               Array                       Bits    Reason for flops
+=================  ==========================  ======  ===================================================
+``ptd_agu_table``  ``seen`` (16 x 384)         6,144   Cleared in one cycle at every table load, and 16
+                                                       bits are tested and set per cycle with the result
+                                                       needed in the same cycle. A macro has neither the
+                                                       clear nor the same-cycle read.
+``ptd_enc_lanes``  ``seen`` (8 x 768)          6,144   Cleared at every job start, and two marks per bank
+                                                       and cycle are tested against the current contents,
+                                                       which a one-write macro cannot take.
+``ptd_ext_store``  ``hd_bits`` (2 x 16 x 416)  13,312  None. The planned mapping is one 32x32 masked RAM
+                                                       per slice and reader (32 fakeregfile_32x46 macros).
+=================  ==========================  ======  ===================================================
 
 8. Build options
 ================
