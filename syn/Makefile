@@ -6,11 +6,11 @@ WORK        ?= $(abspath ../build/syn/$(DESIGN_NAME))
 FLOW        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
               DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK) FLOW_VARIANT=base
 
-# Units of ptd_top laid out one by one; one SISO engine stands for the eight
-PNR_UNITS ?= ptd_csr_flat ptd_iter_ctrl_flat ptd_output_flat ptd_job_queue_flat \
+# Units of ptd_top laid out one by one, smallest first. One SISO engine
+# stands for the eight of the array.
+PNR_UNITS ?= ptd_csr_flat ptd_job_queue_flat ptd_iter_ctrl_flat ptd_output_flat \
              ptd_agu_flat ptd_llr_store_flat ptd_ext_store_flat ptd_derm_flat \
-             ptd_perm_net_flat ptd_dma_flat ptd_encoder_flat ptd_siso_engine \
-             ptd_siso_array_flat
+             ptd_perm_net_flat ptd_dma_flat ptd_encoder_flat ptd_siso_engine
 
 .PHONY: synth floorplan pnr pnr-all timing
 
@@ -23,15 +23,21 @@ synth:
 floorplan:
 	$(FLOW) floorplan
 
-# One unit to the end of the flow, then routed nets and slack per corner
+# One unit to the end of the flow, then routed nets and slack per corner. The
+# flow's run target pipes through tee and never fails, so the report is
+# removed first and must be there afterwards.
+SIGNOFF_RPT = $(WORK)/reports/asap7/$(DESIGN_NAME)/base/signoff.rpt
 pnr:
 	test -n "$(FLOW_HOME)"
 	$(FLOW) finish
+	rm -f $(SIGNOFF_RPT)
 	$(FLOW) run RUN_SCRIPT=$(abspath signoff.tcl) RUN_LOG_NAME_STEM=signoff
+	test -s $(SIGNOFF_RPT)
 
+# A unit that stops early leaves its reports missing, so the table fails
 pnr-all:
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) pnr DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit) || exit 1; \
+	-for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit); \
 	done
 	../scripts/pnr_report.py $(abspath ../build/syn) $(PNR_UNITS)
 
