@@ -26,7 +26,7 @@ VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 VSIM_RUN   := +verilator+rand+reset+2
 
 .PHONY: all ci lint lint-default lint-minimal test elab elab-default elab-minimal \
-        test-ram test-regs mutants mutants-draw accuracy synth clean
+        test-ram test-regs mutants mutants-draw accuracy synth pnr clean
 
 all: ci
 
@@ -76,6 +76,7 @@ include dv/unit/jq/jq.mk
 include dv/model/model.mk
 include dv/tb/tb.mk
 include formal/formal.mk
+include dv/gl/gl.mk
 include dv/cov/cov.mk
 
 test:
@@ -96,7 +97,7 @@ test-regs:
 test-ram:
 	mkdir -p $(BUILD)/ram
 	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/ram/obj --top-module ptd_ram_tb \
-	  rtl/ptd_ram_sp.sv rtl/ptd_ram_1r1w.sv rtl/asap7/ptd_ram_sp_asap7.sv \
+	  rtl/ptd_ram_sp.sv rtl/ptd_ram_1r1w.sv rtl/ptd_ram_1r1w_mask.sv rtl/asap7/ptd_ram_sp_asap7.sv \
 	  rtl/asap7/ptd_ram_1r1w_asap7.sv syn/models/*.v dv/unit/ram/ptd_ram_tb.sv > $(BUILD)/ram/build.log
 	$(BUILD)/ram/obj/Vptd_ram_tb $(VSIM_RUN) | tee $(BUILD)/ram/run.log
 	grep -q '^PASS ram' $(BUILD)/ram/run.log
@@ -114,6 +115,10 @@ mutants:
 # =============================================================================
 synth:
 	$(MAKE) -C syn synth
+
+# Layout of every unit of ptd_top, one at a time, and the sign-off table
+pnr:
+	$(MAKE) -C syn pnr-all
 
 clean:
 	rm -rf $(BUILD)

@@ -41,6 +41,7 @@ rtl/ptd_dma_rd_idle.sv
 rtl/ptd_dma_wr.sv
 rtl/ptd_dma_wr_client.sv
 rtl/ptd_dma_wr_idle.sv
+rtl/ptd_enc_wqueue.sv
 rtl/ptd_enc_cbuf.sv
 rtl/ptd_enc_core.sv
 rtl/ptd_enc_inbuf.sv
@@ -61,12 +62,14 @@ rtl/ptd_jq_complete.sv
 rtl/ptd_jq_fetch.sv
 rtl/ptd_jq_irq.sv
 rtl/ptd_jq_qpp.sv
+rtl/ptd_jq_ring.sv
 rtl/ptd_llr_store.sv
 rtl/ptd_output.sv
 rtl/ptd_perm_blocked.sv
 rtl/ptd_perm_map.sv
 rtl/ptd_perm_net.sv
 rtl/ptd_ram_1r1w.sv
+rtl/ptd_ram_1r1w_mask.sv
 rtl/ptd_ram_sp.sv
 rtl/ptd_rate_match.sv
 rtl/ptd_rm_compact.sv

@@ -51,12 +51,14 @@ rtl/ptd_jq_complete.sv
 rtl/ptd_jq_fetch.sv
 rtl/ptd_jq_irq.sv
 rtl/ptd_jq_qpp.sv
+rtl/ptd_jq_ring.sv
 rtl/ptd_llr_store.sv
 rtl/ptd_output.sv
 rtl/ptd_perm_blocked.sv
 rtl/ptd_perm_map.sv
 rtl/ptd_perm_net.sv
 rtl/ptd_ram_1r1w.sv
+rtl/ptd_ram_1r1w_mask.sv
 rtl/ptd_ram_sp.sv
 rtl/ptd_siso_acs4.sv
 rtl/ptd_siso_array.sv
