@@ -173,7 +173,23 @@ module ptd_jq_complete
   // ===========================================================================
   // A write starts at once when nothing is in flight. Otherwise it waits
   // for a full burst or the ring end, so that records share bursts when they
-  // arrive faster than one write round trip.
+  // arrive faster than one write round trip. A partial burst also goes once
+  // no job has been taken for QUIET_CYCLES, which is longer than the job
+  // period of an encode stream, so the tail of a stream is not held for a
+  // whole write round trip.
+  localparam int unsigned QUIET_CYCLES = 48;
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
+
+  logic [QUIET_W-1:0] quiet;
+  logic               quiet_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take) quiet <= '0;
+    else if (!quiet_done) quiet <= quiet + 1'b1;
+  end
+
+  assign quiet_done = quiet == QUIET_W'(QUIET_CYCLES);
+
   logic      [BURST_W-1:0] burst;
   ring_idx_t               to_end;
   logic      [XFILL_W-1:0] in_flight;
@@ -191,7 +207,8 @@ module ptd_jq_complete
 
   assign start = !hold && waiting != '0 && in_flight != XFILL_W'(CPL_TRANSFERS) &&
       !req_pending && data_left == '0 &&
-      (in_flight == '0 || burst == BURST_W'(CPL_BURST) || RING_IDX_W'(burst) == to_end);
+      (in_flight == '0 || quiet_done || burst == BURST_W'(CPL_BURST) ||
+       RING_IDX_W'(burst) == to_end);
 
   // ===========================================================================
   // Transfers in flight
