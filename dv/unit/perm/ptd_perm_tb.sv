@@ -2,7 +2,9 @@
 // ptd_perm_tb.sv : permutation network and extrinsic store testbench
 // =============================================================================
 
-module ptd_perm_tb;
+module ptd_perm_tb #(
+    parameter bit SOFT_OUT_EN = 1'b1
+);
   import ptd_pkg::*;
 
   localparam int CLOCK_HALF = 5;
@@ -37,7 +39,7 @@ module ptd_perm_tb;
   );
 
   ptd_ext_store #(
-      .SOFT_OUT_EN(1'b1)
+      .SOFT_OUT_EN(SOFT_OUT_EN)
   ) u_ext_store (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -486,7 +488,7 @@ module ptd_perm_tb;
     fork
       read_hd_words(readout, 1'b0);
       read_hd_words(readout, 1'b1);
-      read_soft(readout);
+      if (SOFT_OUT_EN) read_soft(readout);
     join
     readouts_checked++;
   endtask
