@@ -26,7 +26,7 @@ VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 VSIM_RUN   := +verilator+rand+reset+2
 
 .PHONY: all ci lint lint-default lint-minimal test elab elab-default elab-minimal \
-        test-ram test-regs mutants mutants-draw accuracy synth clean
+        test-ram test-regs accuracy synth clean
 
 all: ci
 
@@ -76,6 +76,7 @@ include dv/unit/jq/jq.mk
 include dv/model/model.mk
 include dv/tb/tb.mk
 include formal/formal.mk
+include dv/mutants/mutants.mk
 
 test:
 	@mkdir -p $(BUILD)
@@ -99,14 +100,6 @@ test-ram:
 	  rtl/asap7/ptd_ram_1r1w_asap7.sv syn/models/*.v dv/unit/ram/ptd_ram_tb.sv > $(BUILD)/ram/build.log
 	$(BUILD)/ram/obj/Vptd_ram_tb $(VSIM_RUN) | tee $(BUILD)/ram/run.log
 	grep -q '^PASS ram' $(BUILD)/ram/run.log
-
-# =============================================================================
-# Mutants
-# =============================================================================
-# Deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy. Kept
-# out of ci until its three survivors are closed (README, known issues).
-mutants:
-	scripts/run_mutants.sh $(BUILD)/mutants $(JOBS)
 
 # =============================================================================
 # Outside CI

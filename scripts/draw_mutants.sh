@@ -3,9 +3,9 @@
 # draw_mutants.sh : draw one-line RTL faults and append them to the table
 # =============================================================================
 # Usage: draw_mutants.sh SEED COUNT TEST FILE...
-# Lines are drawn with shuf from the given files; the first operator of the
-# fixed list that applies to a line gives its fault. Rows are appended to
-# dv/mutants/mutants.tsv and never rewritten.
+# Lines are drawn with shuf from the given files, the seed being a readable
+# name. The first operator of the fixed list that applies to a line gives its
+# fault. Rows are appended to dv/mutants/mutants.tsv and never rewritten.
 set -euo pipefail
 seed=$1
 count=$2
@@ -31,9 +31,13 @@ operators=(
 
 if [ ! -f "$table" ]; then
   printf '# Deliberate test bugs (mutants), applied only to copies by scripts/run_mutants.sh\n' > "$table"
-  printf 'id\tfile\tline\told\tnew\ttest\n' >> "$table"
+  printf 'id\tfile\tline\told\tnew\ttest\tnote\n' >> "$table"
 fi
-next=$(($(grep -vc '^#' "$table")))
+# Numbering continues after the highest id in the table, or from
+# MUTANT_FIRST_ID when that is higher, so that no removed id is given again
+last=$(grep -v '^#' "$table" | tail -n +2 | cut -f1 | tr -d 'M' | sort -n | tail -n 1)
+next=$((10#${last:-0} + 1))
+[ "$next" -gt "${MUTANT_FIRST_ID:-0}" ] || next=$MUTANT_FIRST_ID
 
 candidates=$(for f in "$@"; do
   grep -n '' "$f" | grep -v '^[0-9]*:\s*//' | grep -v 'assert\|\$display\|\$error\|localparam\|parameter\|import\|typedef' \
@@ -55,7 +59,7 @@ while IFS= read -r entry && [ "$drawn" -lt "$count" ]; do
       continue
     fi
     if [[ "$text" == *"$old"* ]]; then
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$old" "$new" "$test" >> "$table"
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t-\n' "$next" "$file" "$line" "$old" "$new" "$test" >> "$table"
       next=$((next + 1))
       drawn=$((drawn + 1))
       break
