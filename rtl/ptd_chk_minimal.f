@@ -1,4 +1,5 @@
 rtl/chk/ptd_agu_chk.sv
+rtl/chk/ptd_agu_perm_chk.sv
 rtl/chk/ptd_axi_chk.sv
 rtl/chk/ptd_axil_chk.sv
 rtl/chk/ptd_derm_chk.sv
@@ -14,3 +15,4 @@ rtl/chk/ptd_output_chk.sv
 rtl/chk/ptd_perm_net_chk.sv
 rtl/chk/ptd_siso_array_chk.sv
 rtl/chk/ptd_siso_engine_chk.sv
+rtl/chk/ptd_soft_rd_chk.sv
