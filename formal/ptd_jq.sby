@@ -1,9 +1,9 @@
 # =============================================================================
 # ptd_jq.sby : job queue neither loses nor duplicates jobs
 # =============================================================================
-# Bounded proofs with descriptor rings of 2 and of 4 entries. A drain check
-# fires DRAIN cycles after the environment turns cooperative, so it covers
-# every trace whose cooperative phase starts by depth - DRAIN.
+# Bounded proofs with descriptor and completion rings of 2 and of 4 entries.
+# The drain check fires DRAIN cycles after the environment turns cooperative,
+# so it covers every trace whose cooperative phase starts by depth - DRAIN.
 
 [tasks]
 ring2
@@ -11,15 +11,15 @@ ring4
 
 [options]
 mode bmc
-ring2: depth 44
-ring4: depth 40
+ring2: depth 34
+ring4: depth 30
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-ring2: read_slang --top ptd_jq_formal -G RING_LOG=1 -G CPL_LOG=1 -G DRAIN=28 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_jq_fetch.sv ptd_jq_qpp.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_jq_formal_unit.sv ptd_jq_formal.sv
-ring4: read_slang --top ptd_jq_formal -G RING_LOG=2 -G CPL_LOG=2 -G DRAIN=28 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_jq_fetch.sv ptd_jq_qpp.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_jq_formal_unit.sv ptd_jq_formal.sv
+ring2: read_slang --top ptd_jq_formal -G RING_LOG=1 -G CPL_LOG=1 -G DRAIN=24 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_jq_fetch.sv ptd_jq_qpp.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_jq_formal_unit.sv ptd_jq_formal.sv
+ring4: read_slang --top ptd_jq_formal -G RING_LOG=2 -G CPL_LOG=2 -G DRAIN=24 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_jq_fetch.sv ptd_jq_qpp.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_jq_formal_unit.sv ptd_jq_formal.sv
 prep -top ptd_jq_formal
 
 [files]

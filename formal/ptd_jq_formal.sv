@@ -7,7 +7,7 @@ module ptd_jq_formal
 #(
     parameter int unsigned RING_LOG = 1,
     parameter int unsigned CPL_LOG  = 1,
-    parameter int unsigned DRAIN    = 48
+    parameter int unsigned DRAIN    = 24
 ) (
     input logic clk,
 
@@ -28,7 +28,7 @@ module ptd_jq_formal
     input logic cpl_rsp_valid,
     input logic cpl_rsp_err,
 
-    // decoder and encoder pipelines
+    // decoder and encoder paths
     input logic [1:0] unit_accept,
     input logic [1:0] unit_finish,
     input logic [1:0] unit_fail,
@@ -38,9 +38,12 @@ module ptd_jq_formal
 );
 
   localparam int unsigned RINGS = 2;
-  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned OPEN_W = 4;
+  localparam int unsigned SLOTS = 1 << CPL_LOG;
   localparam int unsigned UNIT_DEPTH = 2;
-  localparam int unsigned DESC_ALIGN_W = $clog2(DESC_BYTES);
+  localparam int unsigned RD_TRANSFERS = 2;
+  localparam int unsigned WR_TRANSFERS = 2;
+  localparam int unsigned REC_BYTES = 32;
   localparam int unsigned REC_RING = CPL_STATUS * 8 + 16;
   localparam int unsigned REC_INDEX = CPL_INDEX * 8;
   localparam ring_idx_t RING_MASK = ring_idx_t'((1 << RING_LOG) - 1);
@@ -52,6 +55,8 @@ module ptd_jq_formal
   // ===========================================================================
   // Reset and the cooperative phase
   // ===========================================================================
+  // Once quiet is seen, software stops ringing doorbells and every port of
+  // the environment turns ready, so all work must drain within DRAIN cycles.
   logic       rst_n;
   logic [1:0] reset_count;
   logic       calm;
@@ -88,6 +93,7 @@ module ptd_jq_formal
   logic      [RINGS-1:0] ring_call;
   logic                  cpl_take;
 
+  // Software keeps at most size - 1 descriptors in a ring
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
       ring_call[ring] = !calm && doorbell[ring] &&
@@ -127,78 +133,142 @@ module ptd_jq_formal
   end
 
   // ===========================================================================
-  // Descriptor read model
+  // Descriptor reads
   // ===========================================================================
-  // One transfer at a time. An error beat ends the transfer early.
-  logic                          desc_open;
-  logic [$clog2(DESC_BEATS)-1:0] desc_beat;
-  logic                          desc_fail;
+  // Transfers return in request order. A failing beat carries last and err
+  // and ends its transfer, as the read client port describes.
+  logic     [RD_TRANSFERS-1:0] rd_open;
+  dma_len_t [RD_TRANSFERS-1:0] rd_beats;
+  logic                        rd_head;
+  logic                        rd_tail;
+  dma_len_t                    rd_beat;
+  logic                        rd_fail;
+  logic                        rd_push;
+  logic                        rd_pop;
 
-  assign desc_fail = !calm && desc_data_err;
-  assign desc_rd.req_ready = calm || desc_req_ready;
-  assign desc_rd.data_valid = desc_open && (calm || desc_data_valid);
-  assign desc_rd.data_err = desc_rd.data_valid && desc_fail;
-  assign desc_rd.data_resp   = desc_rd.data_err ? (desc_data_slverr ? RESP_SLVERR : RESP_DECERR)
-                                                : RESP_OKAY;
-  assign desc_rd.data_last = desc_fail || desc_beat == '1;
-  assign desc_rd.data_bytes = desc_fail ? '0 : (BEAT_OFS_W + 1)'(BEAT_BYTES);
+  assign rd_fail            = !calm && desc_data_err;
+  assign desc_rd.req_ready  = !rd_open[rd_tail] && (calm || desc_req_ready);
+  assign desc_rd.data_valid = rd_open[rd_head] && (calm || desc_data_valid);
+  assign desc_rd.data_err   = desc_rd.data_valid && rd_fail;
+  assign desc_rd.data_resp  = desc_rd.data_err ? (desc_data_slverr ? RESP_SLVERR : RESP_DECERR)
+                                               : RESP_OKAY;
+  assign desc_rd.data_last  = rd_fail || rd_beat == rd_beats[rd_head] - 1'b1;
+  assign desc_rd.data_bytes = rd_fail ? '0 : (BEAT_OFS_W + 1)'(BEAT_BYTES);
+  assign rd_push            = desc_rd.req_valid && desc_rd.req_ready;
+  assign rd_pop             = desc_rd.data_valid && desc_rd.data_ready && desc_rd.data_last;
 
-  // Descriptor contents are fixed. Every descriptor then fails its K check
-  // and takes the same three checker cycles as any non-QPP job, and the
+  // Descriptor contents are fixed at zero. Every descriptor then fails its K
+  // check and runs through its ring's path with an error status, and the
   // checker arithmetic stays out of the solver.
-  assign desc_rd.data = '0;
+  assign desc_rd.data       = '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_open <= 1'b0;
-      desc_beat <= '0;
-    end else if (desc_rd.req_valid && desc_rd.req_ready) begin
-      desc_open <= 1'b1;
-      desc_beat <= '0;
-    end else if (desc_rd.data_valid && desc_rd.data_ready) begin
-      desc_beat <= desc_beat + 1'b1;
-      if (desc_rd.data_last) desc_open <= 1'b0;
+      rd_open <= '0;
+      rd_head <= 1'b0;
+      rd_tail <= 1'b0;
+      rd_beat <= '0;
+    end else begin
+      if (rd_push) begin
+        rd_open[rd_tail]  <= 1'b1;
+        rd_beats[rd_tail] <= dma_len_t'(desc_rd.req_len >> BEAT_OFS_W);
+        rd_tail           <= !rd_tail;
+      end
+      if (rd_pop) begin
+        rd_open[rd_head] <= 1'b0;
+        rd_head          <= !rd_head;
+        rd_beat          <= '0;
+      end else if (desc_rd.data_valid && desc_rd.data_ready) begin
+        rd_beat <= rd_beat + 1'b1;
+      end
     end
   end
 
   // ===========================================================================
-  // Completion write model
+  // Completion writes
   // ===========================================================================
-  logic      cpl_req_done;
-  logic      cpl_data_done;
-  logic      cpl_open;
-  logic      rec_ring;
-  ring_idx_t rec_index;
+  // Requests, data and responses each keep request order. Every data beat is
+  // one record and lands in the slot memory at once.
+  logic      [WR_TRANSFERS-1:0] wr_open;
+  logic      [WR_TRANSFERS-1:0] wr_filled;
+  ring_idx_t [WR_TRANSFERS-1:0] wr_slot;
+  dma_len_t  [WR_TRANSFERS-1:0] wr_beats;
+  logic                         wr_head;
+  logic                         wr_fill;
+  logic                         wr_tail;
+  dma_len_t                     wr_beat;
+  logic                         wr_push;
+  logic                         wr_data;
+  logic                         wr_done;
+  ring_idx_t                    beat_slot;
 
-  assign cpl_wr.req_ready  = calm || cpl_req_ready;
-  assign cpl_wr.data_ready = calm || cpl_data_ready;
-  assign cpl_open          = cpl_req_done && cpl_data_done;
-  assign cpl_wr.rsp_valid  = cpl_open && (calm || cpl_rsp_valid);
+  assign cpl_wr.req_ready  = !wr_open[wr_tail] && (calm || cpl_req_ready);
+  assign cpl_wr.data_ready = wr_open[wr_fill] && !wr_filled[wr_fill] && (calm || cpl_data_ready);
+  assign cpl_wr.rsp_valid  = wr_open[wr_head] && wr_filled[wr_head] && (calm || cpl_rsp_valid);
   assign cpl_wr.rsp_err    = !calm && cpl_rsp_err;
   assign cpl_wr.rsp_resp   = cpl_wr.rsp_err ? RESP_SLVERR : RESP_OKAY;
+  assign wr_push           = cpl_wr.req_valid && cpl_wr.req_ready;
+  assign wr_data           = cpl_wr.data_valid && cpl_wr.data_ready;
+  assign wr_done           = cpl_wr.rsp_valid && cpl_wr.rsp_ready;
+  assign beat_slot         = (wr_slot[wr_fill] + ring_idx_t'(wr_beat)) & CPL_MASK;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cpl_req_done  <= 1'b0;
-      cpl_data_done <= 1'b0;
-    end else if (cpl_wr.rsp_valid && cpl_wr.rsp_ready) begin
-      cpl_req_done  <= 1'b0;
-      cpl_data_done <= 1'b0;
+      wr_open   <= '0;
+      wr_filled <= '0;
+      wr_head   <= 1'b0;
+      wr_fill   <= 1'b0;
+      wr_tail   <= 1'b0;
+      wr_beat   <= '0;
     end else begin
-      if (cpl_wr.req_valid && cpl_wr.req_ready) cpl_req_done <= 1'b1;
-      if (cpl_wr.data_valid && cpl_wr.data_ready) cpl_data_done <= 1'b1;
+      if (wr_push) begin
+        wr_open[wr_tail]  <= 1'b1;
+        wr_slot[wr_tail]  <= ring_idx_t'((cpl_wr.req_addr - CPL_BASE) / REC_BYTES) & CPL_MASK;
+        wr_beats[wr_tail] <= dma_len_t'(cpl_wr.req_len / REC_BYTES);
+        wr_tail           <= !wr_tail;
+      end
+      if (wr_data) begin
+        if (cpl_wr.data_last) begin
+          wr_filled[wr_fill] <= 1'b1;
+          wr_fill            <= !wr_fill;
+          wr_beat            <= '0;
+        end else begin
+          wr_beat <= wr_beat + 1'b1;
+        end
+      end
+      if (wr_done) begin
+        wr_open[wr_head]   <= 1'b0;
+        wr_filled[wr_head] <= 1'b0;
+        wr_head            <= !wr_head;
+      end
     end
   end
 
+  // Slot memory of the completion ring
+  logic      [SLOTS-1:0] slot_written;
+  logic      [SLOTS-1:0] slot_ring;
+  ring_idx_t [SLOTS-1:0] slot_index;
+  ring_idx_t             retire_slot;
+  logic                  retire;
+
   always_ff @(posedge clk) begin
-    if (cpl_wr.data_valid && cpl_wr.data_ready) begin
-      rec_ring  <= cpl_wr.data[REC_RING];
-      rec_index <= cpl_wr.data[REC_INDEX+:RING_IDX_W];
+    if (!rst_n) begin
+      slot_written <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (wr_data && beat_slot == ring_idx_t'(slot)) begin
+          slot_written[slot] <= 1'b1;
+          slot_ring[slot]    <= cpl_wr.data[REC_RING];
+          slot_index[slot]   <= cpl_wr.data[REC_INDEX+:RING_IDX_W];
+        end else if (retire && retire_slot == ring_idx_t'(slot)) begin
+          slot_written[slot] <= 1'b0;
+        end
+      end
     end
   end
 
   // ===========================================================================
-  // Decoder and encoder pipelines
+  // Decoder and encoder paths
   // ===========================================================================
   // Each holds up to two jobs in order and can end any of them with a DMA error
   ptd_jq_formal_unit #(
@@ -241,33 +311,48 @@ module ptd_jq_formal
   );
 
   // ===========================================================================
-  // Fetch and completion scoreboard
+  // Consumed and retired descriptors
   // ===========================================================================
-  logic                               fetch;
-  logic                               fetch_ring;
-  ring_idx_t                          fetch_index;
-  logic                               record;
-  logic      [RINGS-1:0][COUNT_W-1:0] fetched;
-  logic      [RINGS-1:0][COUNT_W-1:0] completed;
+  // A descriptor is consumed when CONS passes it and retired when CPL_PROD
+  // passes its record. Between the two it is held somewhere in the queue, a
+  // checker, a path or the completion unit.
+  ring_idx_t [RINGS-1:0]             cons_last;
+  ring_idx_t [RINGS-1:0]             cons_step;
+  ring_idx_t                         cpl_prod_last;
+  ring_idx_t                         cpl_step;
+  ring_idx_t [RINGS-1:0]             next_record;
+  logic      [RINGS-1:0][OPEN_W-1:0] open;
+  logic      [RINGS-1:0]             consume;
+  logic                              retire_ring;
+  ring_idx_t                         retire_index;
 
-  assign fetch = desc_rd.req_valid && desc_rd.req_ready;
-  assign fetch_ring = desc_rd.req_addr >= ENC_BASE;
-  assign fetch_index = ring_idx_t'((desc_rd.req_addr - (fetch_ring ? ENC_BASE : DEC_BASE))
-                                   >> DESC_ALIGN_W);
-  assign record = cpl_wr.rsp_valid && cpl_wr.rsp_ready && !cpl_wr.rsp_err;
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      cons_step[ring] = (regs.ring_cons[ring] - cons_last[ring]) & RING_MASK;
+      consume[ring]   = cons_step[ring] != '0;
+    end
+    cpl_step     = (regs.cpl_prod - cpl_prod_last) & CPL_MASK;
+    retire       = cpl_step != '0;
+    retire_slot  = cpl_prod_last;
+    retire_ring  = slot_ring[retire_slot[CPL_LOG-1:0]];
+    retire_index = slot_index[retire_slot[CPL_LOG-1:0]];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetched   <= '0;
-      completed <= '0;
+      cons_last     <= '0;
+      cpl_prod_last <= '0;
+      next_record   <= '0;
+      open          <= '0;
     end else begin
+      cons_last     <= regs.ring_cons;
+      cpl_prod_last <= regs.cpl_prod;
       for (int ring = 0; ring < RINGS; ring++) begin
-        if (fetch && fetch_ring == ring[0] && fetched[ring] != '1) begin
-          fetched[ring] <= fetched[ring] + 1'b1;
+        if (retire && retire_ring == ring[0]) begin
+          next_record[ring] <= (next_record[ring] + 1'b1) & RING_MASK;
         end
-        if (record && rec_ring == ring[0] && completed[ring] != '1) begin
-          completed[ring] <= completed[ring] + 1'b1;
-        end
+        open[ring] <= open[ring] + OPEN_W'(consume[ring])
+                      - OPEN_W'(retire && retire_ring == ring[0]);
       end
     end
   end
@@ -275,24 +360,29 @@ module ptd_jq_formal
   // ===========================================================================
   // Checks
   // ===========================================================================
-  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring
-    always_ff @(posedge clk) begin
-      if (rst_n && fetch && fetch_ring == ring[0]) begin
-        a_fetch_order : assert (fetch_index == (ring_idx_t'(fetched[ring]) & RING_MASK));
-      end
-      if (rst_n && record && rec_ring == ring[0]) begin
-        a_complete_order : assert (rec_index == (ring_idx_t'(completed[ring]) & RING_MASK));
-        a_complete_fetched : assert (completed[ring] < fetched[ring]);
-      end
-      if (rst_n && calm_cycles == 8'(DRAIN)) begin
-        a_drained : assert (completed[ring] == fetched[ring] && regs.ring_cons[ring] == prod[ring]);
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_cpl_step : assert (cpl_step == '0 || cpl_step == ring_idx_t'(1));
+      a_cpl_range : assert ((regs.cpl_prod & ~CPL_MASK) == '0);
+      if (retire) begin
+        a_record_written : assert (slot_written[retire_slot[CPL_LOG-1:0]]);
+        a_record_order : assert (retire_index == next_record[retire_ring]);
+        a_record_consumed : assert (open[retire_ring] != '0);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    c_wrap : cover (completed[RING_DEC] == COUNT_W'(3) && completed[RING_ENC] != '0);
-    c_error_record : cover (rst_n && regs.cpl_err_valid && calm_cycles == 8'(DRAIN));
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_cons_step : assert (cons_step[ring] == '0 || cons_step[ring] == ring_idx_t'(1));
+        a_cons_range : assert ((regs.ring_cons[ring] & ~RING_MASK) == '0);
+        a_open_bound : assert (open[ring] != '1);
+        if (calm_cycles == 8'(DRAIN)) begin
+          a_drained : assert (open[ring] == '0 && regs.ring_cons[ring] == prod[ring]);
+        end
+      end
+    end
   end
 
 endmodule

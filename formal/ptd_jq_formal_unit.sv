@@ -1,5 +1,5 @@
 // =============================================================================
-// ptd_jq_formal_unit.sv : abstract in-order job pipeline for proofs
+// ptd_jq_formal_unit.sv : free in-order job pipeline for proofs
 // =============================================================================
 
 module ptd_jq_formal_unit
@@ -20,14 +20,21 @@ module ptd_jq_formal_unit
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
-  job_t [DEPTH-1:0] jobs;
-  logic [PTR_W-1:0] head;
-  logic [PTR_W-1:0] tail;
-  logic [  PTR_W:0] count;
-  logic             offering;
-  logic             failed;
-  logic             push;
-  logic             pop;
+  // ===========================================================================
+  // Jobs in flight
+  // ===========================================================================
+  // Only the fields that reach the completion record's ring order are kept.
+  // Every other field of a finished job reads as zero.
+  ring_e     [DEPTH-1:0] rings;
+  ring_idx_t [DEPTH-1:0] indexes;
+  status_e   [DEPTH-1:0] states;
+  logic      [PTR_W-1:0] head;
+  logic      [PTR_W-1:0] tail;
+  logic      [  PTR_W:0] count;
+  logic                  offering;
+  logic                  failed;
+  logic                  push;
+  logic                  pop;
 
   assign job_in.ready = count != (PTR_W + 1)'(DEPTH) && (calm || accept);
   assign push         = job_in.valid && job_in.ready;
@@ -36,8 +43,11 @@ module ptd_jq_formal_unit
 
   // A job that passed its checks can still end on a DMA error
   always_comb begin
-    done.job = jobs[head];
-    if (failed && jobs[head].status == ST_OK) done.job.status = ST_DMA_ERR;
+    done.job            = '0;
+    done.job.ring       = rings[head];
+    done.job.ring_index = indexes[head];
+    done.job.status     = states[head];
+    if (failed && states[head] == ST_OK) done.job.status = ST_DMA_ERR;
   end
 
   always_ff @(posedge clk) begin
@@ -62,7 +72,11 @@ module ptd_jq_formal_unit
   end
 
   always_ff @(posedge clk) begin
-    if (push) jobs[tail] <= job_in.job;
+    if (push) begin
+      rings[tail]   <= job_in.job.ring;
+      indexes[tail] <= job_in.job.ring_index;
+      states[tail]  <= job_in.job.status;
+    end
   end
 
 endmodule
