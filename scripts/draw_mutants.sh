@@ -2,15 +2,16 @@
 # =============================================================================
 # draw_mutants.sh : draw one-line RTL faults and append them to the table
 # =============================================================================
-# Usage: draw_mutants.sh SEED COUNT TEST FILE...
+# Usage: draw_mutants.sh SEED COUNT KIND TEST FILE...
 # Lines are drawn with shuf from the given files, the seed being a readable
 # name. The first operator of the fixed list that applies to a line gives its
 # fault. Rows are appended to dv/mutants/mutants.tsv and never rewritten.
 set -euo pipefail
 seed=$1
 count=$2
-test=$3
-shift 3
+kind=$3
+test=$4
+shift 4
 table=dv/mutants/mutants.tsv
 
 # Fixed operator list: old text@new text
@@ -31,7 +32,7 @@ operators=(
 
 if [ ! -f "$table" ]; then
   printf '# Deliberate test bugs (mutants), applied only to copies by scripts/run_mutants.sh\n' > "$table"
-  printf 'id\tfile\tline\told\tnew\ttest\tnote\n' >> "$table"
+  printf 'id\tfile\tline\told\tnew\tkind\ttest\tnote\n' >> "$table"
 fi
 # Numbering continues after the highest id in the table, or from
 # MUTANT_FIRST_ID when that is higher, so that no removed id is given again
@@ -59,7 +60,8 @@ while IFS= read -r entry && [ "$drawn" -lt "$count" ]; do
       continue
     fi
     if [[ "$text" == *"$old"* ]]; then
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t-\n' "$next" "$file" "$line" "$old" "$new" "$test" >> "$table"
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "$next" "$file" "$line" "$old" "$new" "$kind" "$test" \
+        >> "$table"
       next=$((next + 1))
       drawn=$((drawn + 1))
       break

@@ -13,6 +13,7 @@ parallel=$2
 shift 2
 table=dv/mutants/mutants.tsv
 timeout_s=${MUTANT_TIMEOUT:-900}
+copy_jobs=${MUTANT_COPY_JOBS:-1}
 mkdir -p "$build"
 rm -f "$build"/*.result
 
@@ -39,9 +40,11 @@ run_one() {
     if [ "$test" = eqy ]; then
       result=$(prove_one "$copy" "$file")
     else
+      # The model is compiled without C++ optimization, because compile time
+      # dominates these short runs. The settings reach Verilator's own make.
       # shellcheck disable=SC2086
-      timeout "$timeout_s" make -C "$copy" --no-print-directory $test BUILD="$copy/build" JOBS=1 \
-        > "$copy/run.log" 2>&1
+      timeout "$timeout_s" make -C "$copy" --no-print-directory $test BUILD="$copy/build" \
+        JOBS="$copy_jobs" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 > "$copy/run.log" 2>&1
       case $? in
         0) result=SURVIVED ;;
         124) result=TIMEOUT ;;
@@ -95,13 +98,13 @@ EOF
   fi
 }
 export -f run_one prove_one
-export build timeout_s
+export build timeout_s copy_jobs
 
 # =============================================================================
 # All rows in parallel
 # =============================================================================
 rows=$(grep -v '^#' "$table" | tail -n +2)
-echo "$rows" | while IFS=$'\t' read -r id file line old new test note; do
+echo "$rows" | while IFS=$'\t' read -r id file line old new kind test note; do
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
     continue
   fi
@@ -118,7 +121,7 @@ summary=$build/mutants.txt
 bad=0
 waived=0
 count=0
-while IFS=$'\t' read -r id file line old new test note; do
+while IFS=$'\t' read -r id file line old new kind test note; do
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
     continue
   fi
@@ -136,7 +139,8 @@ done <<< "$rows"
 cat "$summary"
 
 closed=$(grep -c '^KILLED\|^EQUIVALENT' "$summary")
-echo "mutants: $count rows, $closed closed, $waived waived"
+control=$(echo "$rows" | awk -F'\t' '$6 == "control"' | wc -l)
+echo "mutants: $count rows, $closed closed, $waived waived; table has $control control rows of $(echo "$rows" | wc -l)"
 [ "$count" -gt 0 ] || { echo "FAIL: no mutant rows run"; exit 1; }
 [ "$waived" -le 2 ] || { echo "FAIL: more than two waived mutants"; exit 1; }
 [ "$bad" -eq 0 ] || { echo "FAIL: mutants not closed"; exit 1; }

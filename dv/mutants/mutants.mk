@@ -2,14 +2,15 @@
 # mutants.mk : mutant run and the single runs it calls
 # =============================================================================
 
-MUTANT_JOBS    ?= $(JOBS)
-MUTANT_TIMEOUT ?= 900
+MUTANT_JOBS      ?= $(JOBS)
+MUTANT_COPY_JOBS ?= 1
+MUTANT_TIMEOUT   ?= 900
 
 .PHONY: mutants mutant-derm mutant-jq top-one
 
 # Every row of dv/mutants/mutants.tsv, each against its own test
 mutants:
-	MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) scripts/run_mutants.sh $(BUILD)/mutants $(MUTANT_JOBS)
+	MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) MUTANT_COPY_JOBS=$(MUTANT_COPY_JOBS) scripts/run_mutants.sh $(BUILD)/mutants $(MUTANT_JOBS)
 
 # =============================================================================
 # Single runs
