@@ -12,8 +12,9 @@ FORMAL_AGU_TASKS := k40_m1 k40_m2 k40_m4 k48_m1 k48_m2 k48_m4 k48_m8 \
                     k56_m1 k56_m2 k56_m4 k64_m1 k64_m2 k64_m4 k64_m8
 FORMAL_JQ_TASKS  := ring2 ring4
 
-FORMAL_RUNS := $(addprefix ptd_agu.,$(FORMAL_AGU_TASKS)) \
-               $(addprefix ptd_jq.,$(FORMAL_JQ_TASKS))
+# The longest runs come first, so a parallel make ends sooner
+FORMAL_RUNS := $(addprefix ptd_jq.,$(FORMAL_JQ_TASKS)) \
+               $(addprefix ptd_agu.,$(FORMAL_AGU_TASKS))
 
 .PHONY: formal
 formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .pass,$(FORMAL_RUNS)))
