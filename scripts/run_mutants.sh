@@ -3,10 +3,11 @@
 # run_mutants.sh : apply each deliberate test bug to a copy and run its test
 # =============================================================================
 # Usage: run_mutants.sh BUILD PARALLEL [ID...]   (no ID: every row)
-# A mutant is killed when its test fails in simulation: a check, an assertion
-# or the cycle watchdog. A row whose test is eqy is closed by an equivalence
-# proof of its module against the unchanged one. A build error, a wall-clock
-# time-out or an undecided proof closes nothing.
+# A mutant is killed when its test fails in simulation (a check, an assertion
+# or the cycle watchdog) and the same test passes on an unchanged copy. A row
+# whose test is eqy is closed by an equivalence proof of its module against
+# the unchanged one. A build error, a wall-clock time-out or an undecided
+# proof closes nothing.
 set -uo pipefail
 build=$(realpath -m "$1")
 parallel=$2
@@ -14,8 +15,58 @@ shift 2
 table=dv/mutants/mutants.tsv
 timeout_s=${MUTANT_TIMEOUT:-900}
 copy_jobs=${MUTANT_COPY_JOBS:-1}
-mkdir -p "$build"
-rm -f "$build"/*.result
+mkdir -p "$build/base"
+rm -f "$build"/*.result "$build"/base/*.result
+
+# =============================================================================
+# One copy of the tree and one test in it
+# =============================================================================
+# Hard links are safe because every file that changes is replaced, not
+# rewritten in place
+make_copy() {
+  local copy=$1
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -co --exclude-standard -z | grep -zv '^build/' | xargs -0 cp -l --parents -t "$copy"
+}
+
+# The model is compiled without C++ optimization, because compile time
+# dominates these short runs. The settings reach Verilator's own make.
+run_test() {
+  local copy=$1 test=$2
+  # shellcheck disable=SC2086
+  timeout "$timeout_s" make -C "$copy" --no-print-directory $test BUILD="$copy/build" \
+    JOBS="$copy_jobs" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 > "$copy/run.log" 2>&1
+  case $? in
+    0) echo PASS ;;
+    124) echo TIMEOUT ;;
+    *)
+      if grep -q '%Error: Exiting due to\|^top-one: \|error: ' "$copy/run.log"; then
+        echo NOBUILD
+      elif grep -q 'FAIL\|Assertion failed\|watchdog' "$copy/run.log"; then
+        echo FAIL
+      else
+        echo ERROR
+      fi
+      ;;
+  esac
+}
+
+# Key of a test command, for its baseline
+test_key() {
+  printf '%s' "$1" | cksum | cut -d' ' -f1
+}
+
+# =============================================================================
+# Baseline of one test, on an unchanged copy
+# =============================================================================
+run_base() {
+  local test=$1 key copy
+  key=$(test_key "$test")
+  copy=$build/base/$key
+  make_copy "$copy"
+  run_test "$copy" "$test" > "$build/base/$key.result"
+}
 
 # =============================================================================
 # One row
@@ -24,11 +75,7 @@ run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$build/$id start result text
   start=$(date +%s)
-  rm -rf "$copy"
-  mkdir -p "$copy"
-
-  # Hard-linked tree, with its own copy of the file under test
-  git ls-files -co --exclude-standard -z | grep -zv '^build/' | xargs -0 cp -l --parents -t "$copy"
+  make_copy "$copy"
   cp --remove-destination "$file" "$copy/$file"
 
   text=$(sed -n "${line}p" "$copy/$file")
@@ -40,28 +87,15 @@ run_one() {
     if [ "$test" = eqy ]; then
       result=$(prove_one "$copy" "$file")
     else
-      # The model is compiled without C++ optimization, because compile time
-      # dominates these short runs. The settings reach Verilator's own make.
-      # shellcheck disable=SC2086
-      timeout "$timeout_s" make -C "$copy" --no-print-directory $test BUILD="$copy/build" \
-        JOBS="$copy_jobs" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 > "$copy/run.log" 2>&1
-      case $? in
-        0) result=SURVIVED ;;
-        124) result=TIMEOUT ;;
-        *)
-          if grep -q '%Error: Exiting due to\|^top-one: \|error: ' "$copy/run.log"; then
-            result=NOBUILD
-          elif grep -q 'FAIL\|Assertion failed\|watchdog' "$copy/run.log"; then
-            result=KILLED
-          else
-            result=ERROR
-          fi
-          ;;
+      result=$(run_test "$copy" "$test")
+      case $result in
+        PASS) result=SURVIVED ;;
+        FAIL) result=KILLED ;;
       esac
     fi
   fi
-  printf '%-9s %s %s:%s %ss\n' "$result" "$id" "$file" "$line" $(($(date +%s) - start)) \
-    | tee "$build/$id.result"
+  printf '%-10s %s %s:%s %ss\n' "$result" "$id" "$file" "$line" $(($(date +%s) - start)) \
+    > "$build/$id.result"
 }
 
 # Equivalence of the mutated module and the unchanged one, default build,
@@ -97,37 +131,59 @@ EOF
     echo UNPROVEN
   fi
 }
-export -f run_one prove_one
+
+# One job of the pool: a baseline or a row
+run_job() {
+  case $1 in
+    base) run_base "$2" ;;
+    row) shift && run_one "$@" ;;
+  esac
+}
+export -f make_copy run_test test_key run_base run_one prove_one run_job
 export build timeout_s copy_jobs
 
 # =============================================================================
-# All rows in parallel
+# Baselines and rows in one parallel pool
 # =============================================================================
 rows=$(grep -v '^#' "$table" | tail -n +2)
-echo "$rows" | while IFS=$'\t' read -r id file line old new kind test note; do
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
-    continue
-  fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$parallel" bash -c 'run_one "$@"' _ > /dev/null
+selected() {
+  [ $# -eq 1 ] || printf '%s\n' "${@:2}" | grep -qx "$1"
+}
+{
+  echo "$rows" | while IFS=$'\t' read -r id file line old new kind test note; do
+    selected "$id" "$@" && [ "$test" != eqy ] && echo "$test"
+  done | sort -u | while IFS= read -r test; do
+    printf 'base\0%s\0\0\0\0\0\0' "$test"
+  done
+  echo "$rows" | while IFS=$'\t' read -r id file line old new kind test note; do
+    selected "$id" "$@" || continue
+    printf 'row\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  done
+} | xargs -0 -n 7 -P "$parallel" bash -c 'run_job "$@"' _
 
 # =============================================================================
 # Verdict
 # =============================================================================
-# Every selected row needs a result. Only KILLED and EQUIVALENT close a row,
-# and at most two rows may carry a waiver with its reason in the note column.
+# Every selected row needs a result. A kill counts only where the baseline of
+# its test passed. Only KILLED and EQUIVALENT close a row, and at most two
+# rows may carry a waiver with its reason in the note column.
 summary=$build/mutants.txt
 : > "$summary"
 bad=0
 waived=0
 count=0
 while IFS=$'\t' read -r id file line old new kind test note; do
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
-    continue
-  fi
+  selected "$id" "$@" || continue
   count=$((count + 1))
-  result=$(cat "$build/$id.result" 2>/dev/null || echo "MISSING   $id $file:$line")
+  result=$(cat "$build/$id.result" 2>/dev/null || echo "MISSING    $id $file:$line")
   verdict=${result%% *}
+  if [ "$verdict" = KILLED ]; then
+    base=$(cat "$build/base/$(test_key "$test").result" 2>/dev/null || echo MISSING)
+    if [ "$base" != PASS ]; then
+      result="BASEFAIL ${result#KILLED } (unchanged copy: $base)"
+      verdict=BASEFAIL
+    fi
+  fi
   if [[ "$note" == waived:* ]]; then
     waived=$((waived + 1))
     result="$result (waived)"
