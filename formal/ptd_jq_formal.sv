@@ -7,7 +7,11 @@ module ptd_jq_formal
 #(
     parameter int unsigned RING_LOG = 1,
     parameter int unsigned CPL_LOG  = 1,
-    parameter int unsigned DRAIN    = 24
+    parameter int unsigned DRAIN       = 30,
+    parameter int unsigned QUEUE_DEPTH = 2,
+    parameter int unsigned BURST_DESCS = 2,
+    parameter int unsigned CPL_SLOTS   = 2,
+    parameter int unsigned CPL_BURST   = 2
 ) (
     input logic clk,
 
@@ -297,7 +301,16 @@ module ptd_jq_formal
       .done  (enc_done.src)
   );
 
-  ptd_job_queue dut (
+  ptd_job_queue #(
+      .QUEUE_DEPTH  (QUEUE_DEPTH),
+      .BURST_DESCS  (BURST_DESCS),
+      .TRANSFERS    (RD_TRANSFERS),
+      .DEC_CHECKERS (1),
+      .ENC_CHECKERS (1),
+      .CPL_SLOTS    (CPL_SLOTS),
+      .CPL_BURST    (CPL_BURST),
+      .CPL_TRANSFERS(WR_TRANSFERS)
+  ) dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .regs    (regs.jq),
