@@ -1,4 +1,5 @@
 rtl/chk/ptd_agu_chk.sv
+rtl/chk/ptd_agu_perm_chk.sv
 rtl/chk/ptd_axi_chk.sv
 rtl/chk/ptd_axil_chk.sv
 rtl/chk/ptd_derm_chk.sv
@@ -10,8 +11,10 @@ rtl/chk/ptd_encoder_chk.sv
 rtl/chk/ptd_ext_store_chk.sv
 rtl/chk/ptd_iter_ctrl_chk.sv
 rtl/chk/ptd_job_queue_chk.sv
+rtl/chk/ptd_jq_order_chk.sv
 rtl/chk/ptd_llr_store_chk.sv
 rtl/chk/ptd_output_chk.sv
 rtl/chk/ptd_perm_net_chk.sv
 rtl/chk/ptd_siso_array_chk.sv
 rtl/chk/ptd_siso_engine_chk.sv
+rtl/chk/ptd_soft_rd_chk.sv
