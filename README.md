@@ -33,6 +33,7 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 | `doc/interface.rst` | Specification: ports, registers, descriptors, records, data formats, decoder arithmetic |
 | `doc/architecture.rst` | Microarchitecture |
 | `doc/design_review.rst` | Faults found in the plan, their fixes and the tests that cover them |
+| `doc/test_plan.rst` | Test targets, coverage method, cover points and exclusions |
 | `sw/ptd_regs.h` | Register, descriptor and completion-record layout for software |
 
 ## Build and test
@@ -43,14 +44,24 @@ side. `.ci/run` installs what is missing and calls it.
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build with the four options left out. Waivers are in `rtl/lint/ptd_lint.vlt`, each with its reason. |
-| `make test` | Unit tests and top-level tests in parallel. A target listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. |
+| `make test` | Unit tests and top-level tests in parallel, including frames 0 to 23 of the sampled frames. A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
-| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the tree and requires its unit test to fail. Not in `ci` yet (known issues). |
 
-Outside CI: `make -C syn synth DESIGN_NAME=<module>` (OpenROAD flow on ASAP7),
-`make accuracy` (FER curves of the fixed-point and floating-point models).
+The targets below run outside `make ci` (known issues give the reason for
+each one that belongs in CI).
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy.
+| Target | What it runs |
+| --- | --- |
+| `make coverage` | Every simulation target of `make test` again with Verilator line and user coverage, then the line, branch and cover-point report against `doc/test_plan.rst`. |
+| `make formal` | SymbiYosys proofs of the QPP generator and of the job queue. |
+| `make mutants` | Each deliberate test bug of `dv/mutants/mutants.tsv` on a copy, against its own test, or an eqy proof where the row says so. |
+| `make frames` | The RTL top level on all 200 sampled frames against the model. |
+| `make accuracy` | FER curves of the fixed-point and floating-point models. |
+| `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top`, and layout of each unit through its flat-port wrapper in `syn/`, with `scripts/pnr_report.py` reading the reports. |
+| `make test-netlist` | The synthesized `ptd_top` on the K = 40 one-window decode (Verilator) and from X through reset (Icarus). |
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
+Icarus Verilog, the OpenROAD flow, Python 3 with NumPy.
 
 ## Features
 
@@ -71,7 +82,13 @@ the reference model or against the specification.
   32 steps, next-iteration initialization with the pooled boundary store,
   QPP and table interleaving, per-half-iteration scale factors, CRC and
   stability early stop, hard-decision and soft-output export, statistics.
-* Pipelined encoder and rate matcher, QPP and table mode.
+* Descriptor read-ahead of up to eight descriptors per transfer with several
+  transfers in flight, a prefetch queue and its own checkers per ring, and
+  completion records written in shared bursts with several writes in flight.
+* DMA clients with several transfers in flight and a burst request every
+  cycle, sized for a 200-cycle memory.
+* Overlapped encode jobs through the encoder and rate matcher, QPP and table
+  mode.
 * Both builds: the default, and the one with encoder, HARQ, table mode and
   soft output left out.
 
@@ -81,61 +98,78 @@ The results below were measured by the make target named in each row.
 
 | Quantity | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Decode throughput, K = 6,144, rate 1/3, 6 iterations, 4 jobs, 200-cycle memory | 1.122 bits per cycle (21,913 cycles) | >= 1.11 | `make test-top` (`throughput`) |
-| Latency, K = 40, 8 iterations, 100-cycle memory, doorbell to record | 1,069 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
-| Half-iteration length | K/(2M) + 34 cycles | <= K/(2M) + 32 | `make test-array` |
-| SISO engine window | S/2 + 27 cycles | | `make test-siso` |
+| Decode throughput, K = 6,144, rate 1/3, 6 iterations, 4 jobs, 200-cycle memory | 1.134 bits per cycle (21,667 cycles) | >= 1.11 | `make test-top` (`throughput`) |
+| Decode throughput as above, every job combining with its HARQ buffer | 1.064 bits per cycle (23,097 cycles) | >= 1.11 | `make test-top` (`throughput_harq`, known failure) |
+| Latency, K = 40, 8 iterations, 100-cycle memory, doorbell to record | 996 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
+| Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.091 bits per cycle (28,235 cycles) | none | `make test-top` (`stream_k40`) |
+| Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
+| Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 62.45, 48.03 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
+| Encoder alone, K = 504, and K = 6,144 at E = 6,468 and 18,444, 200-cycle port model | 16.59, 16.84 and 48.03 bits per cycle | 16 | `make test-enc` (`perf504`, `perf095`, `perf`) |
+| Half-iteration length | K/(2M) + 32 cycles, the same in the top-level QPP runs | <= K/(2M) + 32 | `make test-array` (fails above +32) |
+| SISO engine window | S/2 + 25 cycles | | `make test-siso` |
 | Largest radix-4 candidate spread, saturated inputs | 506 | < 512 | `make test-siso` (`review`) |
 | De-rate-matcher first pass, K = 6,144, rate 1/3 | 583 cycles | about 600 | `make test-derm` |
 | QPP start values | at most 30 cycles | < 100 | `make test-agu` |
-| DMA input-LLR stream, 200-cycle memory | 1.000 beats per cycle | one beat per cycle | `make test-dma` |
-| Encoder, K = 6,144, E = 18,444, 200-cycle memory | 47.05 bits per cycle | 16 | `make test-enc` (`perf`) |
-| Encoder, K = 6,144, rate 0.95 | 16.50 bits per cycle | 16 | `make test-enc` (`perf095`) |
-| Encoder, K = 504, E = 531 | 2.55 bits per cycle | 16 | `make test-enc` (`perf504`) |
-| Accuracy, K = 6,144, rate 1/3, 6 iterations, 2,000 frames per point: gap to float log-MAP at FER 1e-2 (scale 12/16 in every half-iteration, 8 windows) | 0.316 dB (fixed 0.864 dB, float 0.548 dB) | <= 0.3 dB | `make accuracy` (outside CI, about 63 minutes on a loaded 8-core machine) |
-| QPP generator conflict-free permutation, K <= 64 | proven, bounded depth 49 to 78, 14 configurations | proof | `make formal` (outside CI) |
-
-Not measured yet: timing at 450 MHz after layout, the bit-exact match of the
-RTL on 200 sampled frames across the size range, and line and branch coverage.
+| Descriptor check latency | at most 54 cycles | < 97 (three encode-ring checkers at 33.2 cycles per job) | `make test-jq` |
+| DMA read rates alone, 200-cycle memory: input LLRs, HARQ read, both together | 0.98, 0.98 and 0.97 beats per cycle | one beat per cycle | `make test-dma` |
+| DMA write rates alone, 200-cycle memory | 0.88 (completion records) to 1.00 beats per cycle | | `make test-dma` |
+| Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options | every frame | `make frames` |
+| Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.286 +/- 0.009 dB (fixed 0.822 dB, float 0.536 dB, 2,000 to 4,000 frames a point) | <= 0.3 dB with gap + 2 sd | `make accuracy` (about 2 hours on 3 processes) |
+| Line, branch and cover-point coverage of `rtl/*.sv` | 97.49 % of lines, 98.02 % of branches, 81 of 81 cover points, no exclusions | 90 %, 90 %, every point | `make coverage`, on the tree before the pipelined DMA, job queue and encoder were merged |
+| QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
+| Job queue loses and duplicates no job, prefetch queues included, rings of 2 and 4 | fails its drain check on rings of 2 (bounded BMC, drain bound 30 cycles) | proof | `make formal` |
+| Deliberate test bugs | M16 equivalent (eqy), M36 survives, the other 28 killed (21 with a passing baseline after the rewrites, the others only before them) | every row closed | `make mutants` (rows run in parts, not in one pass) |
+| Layout of `ptd_csr` (2,426 cells), 450 MHz, WC and BC | 2,742 of 2,742 nets routed, 0 DRC, setup +247.5 / +595.0 ps, hold +8.7 / +50.9 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` |
+| Unit cells (flops) after synthesis | `ptd_csr` 2,426 (317), `ptd_iter_ctrl` 21,362 (3,815), `ptd_job_queue` 13,708 (3,192), `ptd_output` 8,749 (1,999), `ptd_agu` 71,112 (10,088, 96 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat` |
 
 ## Known issues
 
-* The accuracy target is missed narrowly: the fixed-point decoder is 0.316
-  dB from the floating-point log-MAP model at FER 1e-2 with a scale factor of
-  12/16 in every half-iteration and an LLR gain of 6 (`make accuracy`). The
-  statistical uncertainty at 2,000 frames is a few hundredths of a dB. Other
-  scale schedules have not been measured.
-* The half-iteration takes K/(2M) + 34 cycles against the required
-  K/(2M) + 32 (`make test-array`). Four cycles are read latency of the
-  permutation network, 28 are inside the engine and its registered enable.
-* The encoder misses 16 bits per cycle for small blocks behind a 200-cycle
-  memory (2.55 at K = 504), because each DMA client runs one transfer at a
-  time and the encoder drains about 7 cycles between jobs.
-* The HARQ read client of the DMA has a 32-beat buffer, so a HARQ combine read
-  runs at about 0.14 beats per cycle behind a 200-cycle memory. The load of
-  such a job is slower than its decode.
-* Each DMA read client other than input LLRs peaks at about 2/3 beat per
-  cycle, and each client can start a new burst at most every other cycle.
-* `make mutants` kills 27 of the 30 deliberate test bugs (29 in one run, M30
-  in a run of its own). M16 (`>=` to `>` in the LLR unit's two-way maximum)
-  is equivalent, because both forms return the same value for equal inputs.
-  M23 sets `soft_rd.valid` in the build without soft output, where no unit
-  reads it. M03 (`&&` to `||` on the held-data write of the DMA write path)
-  rewrites the held beat with the data it already holds, so it is believed
-  equivalent, but this has not been proved with eqy. Until these are proved
-  or caught, the mutant run stays out of `make ci`, against the rule that a
-  unit's mutants join CI in the landing where its tests first pass.
-* The job-queue proof of `make formal` (nothing lost or duplicated) does not
-  finish within its time limit, so it fails. The QPP proof passes.
-* Coverage and formal runs are not part of CI yet.
-* No layout of the block has been run. Synthesis in the OpenROAD flow with
-  timing at the slow corner before placement gave positive setup slack at
-  2,222 ps for every unit and for `ptd_top` with hierarchy kept (1.25 million
-  cells, worst +664 ps); the SISO engine alone was also placed (worst +612 ps,
-  its radix-4 loop +1,073 ps). These runs used flat-port wrappers that are not
-  in the repository, so `make -C syn synth` does not reproduce them yet, and
-  nothing was timed after clock-tree synthesis or routing. The tightest path
-  (1,550 ps before placement) runs from the array's write buffer through the
-  permutation network's conflict check.
+* The four-job throughput run with HARQ combining on every job reaches 1.064
+  bits per cycle against 1.11 (`throughput_harq`, listed in
+  `dv/tests/known_fail.txt`). The first job moves 1,154 beats over R and then
+  writes back its HARQ buffer before its decode can start. From the second
+  job on the load (about 2,200 cycles) is hidden behind a decode of about
+  5,070 cycles. No steady-state figure of a combining stream is measured.
+* The accuracy target is shown only at one standard deviation: 0.286 +/-
+  0.009 dB, so `make accuracy` reports FAIL under its rule of gap plus two
+  standard deviations. Two settings were tried (a flat scale of 12/16 gave
+  0.316 dB). The measured cause is the backward start of the 32-step
+  sub-windows: near the crossing most fixed-point failures are one to three
+  wrong bits in the last six steps of a sub-window. A 32-step warm-up
+  recursion before each sub-window removes most of these frame errors in the
+  model, but it adds a sub-window to every half-iteration (K/(2M) + 48 against
+  + 32) and a radix-4 unit per engine, and it is not in the design.
+* The half-iteration meets K/(2M) + 32 with no spare cycle. Only
+  `make test-array` fails on the figure, and the top-level runs print it.
+* The K = 504 encode stream has about 3.5 % of margin. It relies on record
+  writes sharing bursts, because eight write bursts in flight leave about 8 %
+  over the encoder output's one burst per job.
+* `make coverage` is not in `make ci`. It took 55 minutes with two jobs on a
+  loaded machine, mostly building the two instrumented top-level
+  testbenches, and its figures were measured before the pipelined DMA, job
+  queue and encoder were merged. It has not been run on the final tree.
+* `make formal` fails: the job-queue proof gives a counterexample to its
+  drain check on rings of 2 with the pipelined job queue. Whether this is a
+  hang or a drain bound of 30 cycles shorter than a descriptor check (up to
+  54 cycles) has not been analysed. The proof is bounded, because `abc pdr`
+  did not converge on the order and count properties. `make formal` is not
+  in `make ci`.
+* `make mutants` is not in `make ci`. M36 (`ptd_array_fetch.sv`, `&&` to `||`)
+  survives its array test, and the 30 rows have not been run in one pass
+  since the DMA, job queue and encoder were rewritten (seven rows left with
+  their lines and seven were drawn again).
+* `make synth` of the full `ptd_top` was stopped by the out-of-memory killer
+  during technology mapping (6.0 GB on a loaded machine). Cell count, area,
+  macro count, slack and the per-unit breakdown of the top are not measured.
+* `make pnr` has finished for `ptd_csr` only. `ptd_iter_ctrl` was stopped in
+  detailed routing (setup +795.6 ps after global routing, no hold violation).
+  The other units were not run, and the glue of `ptd_siso_array` outside the
+  engines has no layout wrapper plan.
+* `make test-netlist` has not run, because no `ptd_top` netlist exists.
+* Storage over 4,096 bits in flops: the hard-decision sets of `ptd_ext_store`
+  (13,312 bits) have no written reason yet, and their move to masked
+  fakeregfile macros is not verified. `ptd_agu_table` and `ptd_enc_lanes`
+  keep their 6,144-bit `seen` arrays in flops, with the reasons in
+  `doc/architecture.rst` (Memories).
 * The table RAM (two slots, about 160 kbit) and the encoder buffers (about
   90 kbit) are larger than first planned.
