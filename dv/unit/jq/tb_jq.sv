@@ -170,6 +170,7 @@ module tb_jq
   int         rd_log_first      [2]   [$];
   int         rd_log_count      [2]   [$];
   int         cpl_fail_plan     [$];
+  bit         fail_next_multi;
 
   function automatic void clear_model();
     for (int ring = 0; ring < 2; ring++) begin
@@ -196,6 +197,7 @@ module tb_jq
     hold_decoder      = 0;
     wr_wait_extra     = 0;
     cpl_fail_plan.delete();
+    fail_next_multi = 0;
     for (int ring = 0; ring < 2; ring++) begin
       rd_log_first[ring].delete();
       rd_log_count[ring].delete();
@@ -220,12 +222,12 @@ module tb_jq
     bit dropped;
   } rd_read_t;
 
-  rd_read_t rd_queue[$];
+  rd_read_t rd_queue      [$];
   int       rd_beat;
   int       rd_max_open;
-  int       slot_fail_beat[2][int];
-  int       rewind_to[2];
-  bit       rewind_skip[2];
+  int       slot_fail_beat[2] [int];
+  int       rewind_to     [2];
+  bit       rewind_skip   [2];
 
   function automatic int ring_of_addr(addr_t addr);
     for (int ring = 0; ring < 2; ring++) begin
@@ -244,8 +246,8 @@ module tb_jq
       fail($sformatf("descriptor read outside both rings at %h", addr));
       entry.ring = 0;
     end
-    entry.first = int'((addr - ring_base[entry.ring]) / DESC_BYTES);
-    entry.count = int'(len) / DESC_BYTES;
+    entry.first   = int'((addr - ring_base[entry.ring]) / DESC_BYTES);
+    entry.count   = int'(len) / DESC_BYTES;
     entry.dropped = 0;
     if (int'(len) % DESC_BYTES != 0 || entry.count == 0) fail($sformatf("read length %0d", len));
 
@@ -255,13 +257,22 @@ module tb_jq
       entry.dropped = 1;
     end
     if (entry.first != tb_fetch[entry.ring]) begin
-      fail($sformatf("ring %0d read from index %0d, expected %0d", entry.ring, entry.first,
-                     tb_fetch[entry.ring]));
+      fail($sformatf(
+           "ring %0d read from index %0d, expected %0d",
+           entry.ring,
+           entry.first,
+           tb_fetch[entry.ring]
+           ));
     end
     most = max_transfer(entry.first, tb_prod[entry.ring], ring_size[entry.ring]);
     if (entry.count > most) begin
-      fail($sformatf("ring %0d read of %0d from %0d, at most %0d allowed", entry.ring,
-                     entry.count, entry.first, most));
+      fail($sformatf(
+           "ring %0d read of %0d from %0d, at most %0d allowed",
+           entry.ring,
+           entry.count,
+           entry.first,
+           most
+           ));
     end
     if (check_alternation && alternation_grace > 0) begin
       alternation_grace--;
@@ -311,7 +322,11 @@ module tb_jq
 
       if (desc_rd.data_valid && desc_rd.data_ready) begin
         automatic rd_read_t head = rd_queue[0];
-        automatic int index = (head.first + failing_descriptor(rd_beat)) % (1 << ring_size[head.ring]);
+        automatic
+        int
+        index = (head.first + failing_descriptor(
+            rd_beat
+        )) % (1 << ring_size[head.ring]);
         if (desc_rd.data_err && !head.dropped) rewind(head.ring, index);
         if (desc_rd.data_last) begin
           void'(rd_queue.pop_front());
@@ -325,13 +340,14 @@ module tb_jq
 
       if (!(desc_rd.data_valid && !desc_rd.data_ready)) begin
         desc_rd.data_valid <= 1'b0;
-        if (rd_queue.size() != 0 && rd_queue[0].ready_cycle <= cycle && $urandom_range(0, 3) != 0)
-        begin
+        if (rd_queue.size() != 0 && rd_queue[0].ready_cycle <= cycle && $urandom_range(
+                0, 3
+            ) != 0) begin
           automatic rd_read_t head = rd_queue[0];
-          automatic int       desc = failing_descriptor(rd_beat);
-          automatic int       index = (head.first + desc) % (1 << ring_size[head.ring]);
-          automatic int       resp = slot_fail[head.ring].exists(index) ? slot_fail[head.ring][index] : 0;
-          automatic bit       bad = fail_beat_of(head.ring, index) == rd_beat % DESC_BEATS;
+          automatic int desc = failing_descriptor(rd_beat);
+          automatic int index = (head.first + desc) % (1 << ring_size[head.ring]);
+          automatic int resp = slot_fail[head.ring].exists(index) ? slot_fail[head.ring][index] : 0;
+          automatic bit bad = fail_beat_of(head.ring, index) == rd_beat % DESC_BEATS;
           desc_rd.data_valid <= 1'b1;
           desc_rd.data_resp  <= bad ? 2'(resp) : RESP_OKAY;
           desc_rd.data_err   <= bad;
@@ -498,9 +514,9 @@ module tb_jq
     int wait_cycles;
   } wr_write_t;
 
-  wr_write_t wr_queue[$];
-  beat_t     wr_beats[$];
-  bit        wr_lasts[$];
+  wr_write_t wr_queue     [$];
+  beat_t     wr_beats     [$];
+  bit        wr_lasts     [$];
   int        wr_assigned;
   int        wr_base_beat;
   int        wr_max_open;
@@ -661,6 +677,10 @@ module tb_jq
             wr_queue[0].wait_cycles--;
           end else begin
             automatic int resp = cpl_fail_plan.size() != 0 ? cpl_fail_plan.pop_front() : 0;
+            if (fail_next_multi && wr_queue[0].count >= 2) begin
+              resp            = 2;
+              fail_next_multi = 0;
+            end
             cpl_wr.rsp_valid <= 1'b1;
             cpl_wr.rsp_err   <= resp != 0;
             cpl_wr.rsp_resp  <= 2'(resp);
@@ -798,8 +818,8 @@ module tb_jq
       entry.verdict.status = ST_FETCH_ERR;
       entry.verdict.field  = fetch_resp * 16;
     end
-    slot[ring][entry.index]      = d;
-    slot_fail[ring][entry.index] = fetch_resp;
+    slot[ring][entry.index]           = d;
+    slot_fail[ring][entry.index]      = fetch_resp;
     slot_fail_beat[ring][entry.index] = (fail_beat < 0) ? $urandom_range(0, 3) : fail_beat;
     submitted[ring].push_back(entry);
     tb_prod[ring] = (tb_prod[ring] + 1) % size;
@@ -1356,8 +1376,14 @@ module tb_jq
     end else begin
       foreach (want_first[i]) begin
         if (rd_log_first[0][i] != want_first[i] || rd_log_count[0][i] != want_count[i]) begin
-          fail($sformatf("read %0d covers %0d from %0d, expected %0d from %0d", i,
-                         rd_log_count[0][i], rd_log_first[0][i], want_count[i], want_first[i]));
+          fail($sformatf(
+               "read %0d covers %0d from %0d, expected %0d from %0d",
+               i,
+               rd_log_count[0][i],
+               rd_log_first[0][i],
+               want_count[i],
+               want_first[i]
+               ));
         end
       end
     end
@@ -1413,8 +1439,14 @@ module tb_jq
     end else begin
       foreach (want_first[i]) begin
         if (rd_log_first[0][i] != want_first[i] || rd_log_count[0][i] != want_count[i]) begin
-          fail($sformatf("read %0d covers %0d from %0d, expected %0d from %0d", i,
-                         rd_log_count[0][i], rd_log_first[0][i], want_count[i], want_first[i]));
+          fail($sformatf(
+               "read %0d covers %0d from %0d, expected %0d from %0d",
+               i,
+               rd_log_count[0][i],
+               rd_log_first[0][i],
+               want_count[i],
+               want_first[i]
+               ));
         end
       end
     end
@@ -1454,11 +1486,12 @@ module tb_jq
     wr_wait_extra   = 400;
     fast_downstream = 1;
     land_partial    = 1;
-    cpl_fail_plan.push_back(0);
-    cpl_fail_plan.push_back(2);
-    hold_decoder = 0;
-    hold_encoder = 0;
-    wait (cpl_fail_plan.size() == 0);
+    // The first write that carries two or more records fails. Which write
+    // that is depends on how the block groups records into bursts.
+    fail_next_multi = 1;
+    hold_decoder    = 0;
+    hold_encoder    = 0;
+    wait (!fail_next_multi);
     wait (wr_queue.size() == 0);
     wait_cycles(20);
     land_partial = 0;
