@@ -44,7 +44,10 @@ ARRAY_RTL := \
 ARRAY_TB := $(ARRAY_DIR)/ptd_array_tb.sv
 
 # Test name, vector set, seed, then percentages of read beats, write ready,
-# output ready and AGU ready; budget=1 checks the decode-stage share of the cycle budget
+# output ready and AGU ready; budget=1 checks the decode-stage share of the cycle budget.
+# An optional ninth field sets the cycle of the first read beat after the
+# start (4 when left out). At 2 the beat lands with the systematic row of the
+# first half-iteration, a cycle before its parity row.
 ARRAY_TESTS := \
 	short:short:31:100:100:100:100:1 \
 	short_stall:short:32:55:70:40:60:0 \
@@ -56,7 +59,8 @@ ARRAY_TESTS := \
 	crc_stall:crc:39:60:70:30:70:0 \
 	pool:pool:35:100:100:100:100:1 \
 	pool_stall:pool:36:80:75:50:80:0 \
-	rate:rate:37:100:100:100:100:1
+	rate:rate:37:100:100:100:100:1 \
+	early_beat:short:42:100:100:100:100:1:2
 
 ARRAY_VFLAGS := --binary --timing --assert -Wall rtl/lint/ptd_lint.vlt \
 	--x-initial unique --x-assign unique --timescale 1ns/1ps \
@@ -79,10 +83,10 @@ $(ARRAY_BUILD)/vectors.stamp: $(ARRAY_DIR)/array_vectors.py $(wildcard dv/model/
 test-array: $(ARRAY_SIM) $(ARRAY_BUILD)/vectors.stamp
 	@set -e; for test in $(ARRAY_TESTS); do \
 		set -- $$(echo $$test | tr ':' ' '); \
-		name=$$1; vec=$$2; seed=$$3; rd=$$4; wr=$$5; out=$$6; agu=$$7; budget=$$8; \
+		name=$$1; vec=$$2; seed=$$3; rd=$$4; wr=$$5; out=$$6; agu=$$7; budget=$$8; latency=$${9:-4}; \
 		log=$(ARRAY_BUILD)/$$name.log; \
 		$(ARRAY_SIM) +vectors=$(ARRAY_BUILD)/$$vec.vec +seed=$$seed +rd_percent=$$rd \
-			+wr_percent=$$wr +out_percent=$$out +agu_percent=$$agu +budget=$$budget \
+			+wr_percent=$$wr +out_percent=$$out +agu_percent=$$agu +budget=$$budget +rd_latency=$$latency \
 			+verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 || \
 			{ tail -20 $$log; echo "FAIL array $$name"; exit 1; }; \
 		grep -q '^PASS' $$log || { tail -20 $$log; echo "FAIL array $$name"; exit 1; }; \

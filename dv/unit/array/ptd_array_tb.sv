@@ -678,6 +678,7 @@ module ptd_array_tb;
     if (!$value$plusargs("out_percent=%d", out_percent)) out_percent = 100;
     if (!$value$plusargs("agu_percent=%d", agu_percent)) agu_percent = 100;
     if (!$value$plusargs("rd_latency=%d", rd_latency)) rd_latency = 4;
+    if (rd_latency < 2) $fatal(1, "+rd_latency=%0d, the earliest beat is 2", rd_latency);
     if (!$value$plusargs("budget=%d", budget_check)) budget_check = 0;
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
     void'($urandom(seed));
