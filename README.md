@@ -118,7 +118,7 @@ The results below were measured by the make target named in each row.
 | Line, branch and cover-point coverage of `rtl/*.sv` | 97.49 % of lines, 98.02 % of branches, 81 of 81 cover points, no exclusions | 90 %, 90 %, every point | `make coverage`, on the tree before the pipelined DMA, job queue and encoder were merged |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue loses and duplicates no job, prefetch queues included, rings of 2 and 4 | fails its drain check on rings of 2 (bounded BMC, drain bound 30 cycles) | proof | `make formal` |
-| Deliberate test bugs | M16 equivalent (eqy), M36 survives, the other 28 killed (21 with a passing baseline after the rewrites, the others only before them) | every row closed | `make mutants` (rows run in parts, not in one pass) |
+| Deliberate test bugs | M16 equivalent (eqy), the other 29 killed (M36 by the array run `early_beat`), 22 of them with a passing baseline after the rewrites and the others only before them | every row closed | `make mutants` (rows run in parts, not in one pass) |
 | Layout of `ptd_csr` (2,426 cells), 450 MHz, WC and BC | 2,742 of 2,742 nets routed, 0 DRC, setup +247.5 / +595.0 ps, hold +8.7 / +50.9 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` |
 | Unit cells (flops) after synthesis | `ptd_csr` 2,426 (317), `ptd_iter_ctrl` 21,362 (3,815), `ptd_job_queue` 13,708 (3,192), `ptd_output` 8,749 (1,999), `ptd_agu` 71,112 (10,088, 96 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat` |
 
@@ -154,10 +154,10 @@ The results below were measured by the make target named in each row.
   54 cycles) has not been analysed. The proof is bounded, because `abc pdr`
   did not converge on the order and count properties. `make formal` is not
   in `make ci`.
-* `make mutants` is not in `make ci`. M36 (`ptd_array_fetch.sv`, `&&` to `||`)
-  survives its array test, and the 30 rows have not been run in one pass
-  since the DMA, job queue and encoder were rewritten (seven rows left with
-  their lines and seven were drawn again).
+* `make mutants` is not in `make ci`. The 30 rows have not been run in one
+  pass since the DMA, job queue and encoder were rewritten (seven rows left
+  with their lines and seven were drawn again), so its run time inside CI is
+  not known. Eight rows were last killed before the rewrites.
 * `make synth` of the full `ptd_top` was stopped by the out-of-memory killer
   during technology mapping (6.0 GB on a loaded machine). Cell count, area,
   macro count, slack and the per-unit breakdown of the top are not measured.
