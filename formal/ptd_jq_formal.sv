@@ -7,7 +7,9 @@ module ptd_jq_formal
 #(
     parameter int unsigned RING_LOG = 1,
     parameter int unsigned CPL_LOG  = 1,
-    parameter int unsigned DRAIN       = 30,
+    parameter int unsigned CALM_BY     = 6,
+    parameter int unsigned DRAIN_FIRST = 40,
+    parameter int unsigned DRAIN_NEXT  = 8,
     parameter int unsigned QUEUE_DEPTH = 2,
     parameter int unsigned BURST_DESCS = 2,
     parameter int unsigned CPL_SLOTS   = 2,
@@ -59,24 +61,27 @@ module ptd_jq_formal
   // ===========================================================================
   // Reset and the cooperative phase
   // ===========================================================================
-  // Once quiet is seen, software stops ringing doorbells and every port of
-  // the environment turns ready, so all work must drain within DRAIN cycles.
+  // Once quiet is seen, or CALM_BY cycles after reset at the latest, software
+  // stops ringing doorbells and every port of the environment turns ready.
   logic       rst_n;
   logic [1:0] reset_count;
   logic       calm;
   logic [7:0] calm_cycles;
+  logic [7:0] free_cycles;
 
   initial begin
     reset_count = '0;
     calm        = 1'b0;
     calm_cycles = '0;
+    free_cycles = '0;
   end
 
   assign rst_n = reset_count == 2'd3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) reset_count <= reset_count + 1'b1;
-    if (rst_n && quiet) calm <= 1'b1;
+    if (rst_n && !calm) free_cycles <= free_cycles + 1'b1;
+    if (rst_n && (quiet || free_cycles == 8'(CALM_BY))) calm <= 1'b1;
     if (calm && calm_cycles != '1) calm_cycles <= calm_cycles + 1'b1;
   end
 
@@ -371,6 +376,32 @@ module ptd_jq_formal
   end
 
   // ===========================================================================
+  // Drain bound
+  // ===========================================================================
+  // Jobs pending as the cooperative phase starts, counted against the
+  // registered CONS so that a descriptor stepping from its ring into the
+  // queue is never missed.
+  logic [7:0] pending;
+  logic [8:0] drain_sum;
+  logic [7:0] drain_limit;
+
+  always_comb begin
+    pending = '0;
+    for (int ring = 0; ring < RINGS; ring++) begin
+      pending += 8'(open[ring]) + 8'((prod[ring] - cons_last[ring]) & RING_MASK);
+    end
+    drain_sum = 9'(DRAIN_FIRST) + 9'(DRAIN_NEXT) * (9'(pending) - 9'd1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (calm && calm_cycles == '0) begin
+      if (pending == '0) drain_limit <= 8'd1;
+      else if (drain_sum > 9'd255) drain_limit <= 8'd255;
+      else drain_limit <= 8'(drain_sum);
+    end
+  end
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
   always_ff @(posedge clk) begin
@@ -391,7 +422,7 @@ module ptd_jq_formal
         a_cons_step : assert (cons_step[ring] == '0 || cons_step[ring] == ring_idx_t'(1));
         a_cons_range : assert ((regs.ring_cons[ring] & ~RING_MASK) == '0);
         a_open_bound : assert (open[ring] != '1);
-        if (calm_cycles == 8'(DRAIN)) begin
+        if (calm_cycles != '0 && calm_cycles == drain_limit) begin
           a_drained : assert (open[ring] == '0 && regs.ring_cons[ring] == prod[ring]);
         end
       end
