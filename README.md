@@ -39,7 +39,8 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 ## Build and test
 
 The test command is `make -j4 ci`, which runs lint, test and elab side by
-side. `.ci/run` installs what is missing and calls it.
+side. `.ci/run` installs what is missing and calls it. On a clean clone with
+an empty HOME it took 1,012 seconds on this 8-core machine (`.ci/run`).
 
 | Target | What it runs |
 | --- | --- |
@@ -99,11 +100,11 @@ The results below were measured by the make target named in each row.
 | Quantity | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Decode throughput, K = 6,144, rate 1/3, 6 iterations, 4 jobs, 200-cycle memory | 1.134 bits per cycle (21,667 cycles) | >= 1.11 | `make test-top` (`throughput`) |
-| Decode throughput as above, every job combining with its HARQ buffer | 1.064 bits per cycle (23,097 cycles) | >= 1.11 | `make test-top` (`throughput_harq`, known failure) |
+| Decode throughput as above, every job combining with its HARQ buffer | 1.064 bits per cycle (23,091 cycles) | >= 1.11 | `make test-top` (`throughput_harq`, known failure) |
 | Latency, K = 40, 8 iterations, 100-cycle memory, doorbell to record | 996 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
 | Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.091 bits per cycle (28,235 cycles) | none | `make test-top` (`stream_k40`) |
 | Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
-| Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 62.45, 48.03 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
+| Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 63.55, 48.35 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
 | Encoder alone, K = 504, and K = 6,144 at E = 6,468 and 18,444, 200-cycle port model | 16.59, 16.84 and 48.03 bits per cycle | 16 | `make test-enc` (`perf504`, `perf095`, `perf`) |
 | Half-iteration length | K/(2M) + 32 cycles, the same in the top-level QPP runs | <= K/(2M) + 32 | `make test-array` (fails above +32) |
 | SISO engine window | S/2 + 25 cycles | | `make test-siso` |
