@@ -47,10 +47,10 @@ module ptd_dma_rd_client
 );
 
   localparam int unsigned BEAT_ADDR_W = ADDR_W - BEAT_OFS_W;
-  localparam int unsigned XFER_W = DMA_LEN_W - BEAT_OFS_W + 1;
+  localparam int unsigned XFER_W = DMA_XFER_W;
   localparam int unsigned SPAN_W = DMA_LEN_W + 1;
-  localparam int unsigned BURST_W = $clog2(AXI_MAX_BEATS + 1);
-  localparam int unsigned PAGE_W = $clog2(4096 / BEAT_BYTES);
+  localparam int unsigned BURST_W = DMA_BURST_W;
+  localparam int unsigned PAGE_W = DMA_PAGE_W;
   localparam int unsigned FREE_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned PTR_W = $clog2(BUF_BEATS);
   localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -101,25 +101,12 @@ module ptd_dma_rd_client
                              >> BEAT_OFS_W);
   assign out_beats = XFER_W'((SPAN_W'(req_len) + SPAN_W'(BEAT_BYTES - 1)) >> BEAT_OFS_W);
 
-  // Bursts are split only at 32 beats and at 4 KiB boundaries
-  function automatic logic [BURST_W-1:0] burst_length(xfer_beats_t beats,
-                                                      logic [PAGE_W-1:0] page_beat);
-    logic [PAGE_W:0] page_room;
-    page_room = (PAGE_W + 1)'(1 << PAGE_W) - (PAGE_W + 1)'(page_beat);
-    if (beats <= XFER_W'(AXI_MAX_BEATS) && beats <= XFER_W'(page_room)) begin
-      return BURST_W'(beats);
-    end else if (page_room < (PAGE_W + 1)'(AXI_MAX_BEATS)) begin
-      return BURST_W'(page_room);
-    end
-    return BURST_W'(AXI_MAX_BEATS);
-  endfunction
-
   always_ff @(posedge clk) begin
     if (accept) begin
       slot_beat_addr[alloc_ptr_q] <= req_addr[ADDR_W-1:BEAT_OFS_W];
       slot_mem_beats[alloc_ptr_q] <= mem_beats;
       slot_out_beats[alloc_ptr_q] <= out_beats;
-      slot_first[alloc_ptr_q] <= burst_length(mem_beats, req_addr[BEAT_OFS_W+:PAGE_W]);
+      slot_first[alloc_ptr_q] <= dma_burst_length(mem_beats, req_addr[BEAT_OFS_W+:PAGE_W]);
       slot_shift[alloc_ptr_q] <= start_lane;
       slot_tail[alloc_ptr_q]      <= (req_len[BEAT_OFS_W-1:0] == '0) ? FULL_BEAT
                                                                      : {1'b0, req_len[BEAT_OFS_W-1:0]};
@@ -176,7 +163,7 @@ module ptd_dma_rd_client
   assign iss_end     = (issue_grant && last_q) || iss_abandon;
   assign load        = (to_load_q != '0) && (!iss_valid_q || iss_end);
   assign beats_rest  = beats_left_q - XFER_W'(burst_q);
-  assign burst_next  = burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
+  assign burst_next  = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
 
   // A burst is requested only when the whole of it fits in the buffer
   assign issue_valid = iss_valid_q && !iss_failed && (free_q >= FREE_W'(burst_q));

@@ -56,10 +56,10 @@ module ptd_dma_wr_client
 );
 
   localparam int unsigned BEAT_ADDR_W = ADDR_W - BEAT_OFS_W;
-  localparam int unsigned XFER_W = DMA_LEN_W - BEAT_OFS_W + 1;
+  localparam int unsigned XFER_W = DMA_XFER_W;
   localparam int unsigned SPAN_W = DMA_LEN_W + 1;
-  localparam int unsigned BURST_W = $clog2(AXI_MAX_BEATS + 1);
-  localparam int unsigned PAGE_W = $clog2(4096 / BEAT_BYTES);
+  localparam int unsigned BURST_W = DMA_BURST_W;
+  localparam int unsigned PAGE_W = DMA_PAGE_W;
   localparam int unsigned FILL_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned PTR_W = $clog2(BUF_BEATS);
   localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -99,25 +99,12 @@ module ptd_dma_wr_client
                              >> BEAT_OFS_W);
   assign in_beats = XFER_W'((SPAN_W'(req_len) + SPAN_W'(BEAT_BYTES - 1)) >> BEAT_OFS_W);
 
-  // Bursts are split only at 32 beats and at 4 KiB boundaries
-  function automatic logic [BURST_W-1:0] burst_length(xfer_beats_t beats,
-                                                      logic [PAGE_W-1:0] page_beat);
-    logic [PAGE_W:0] page_room;
-    page_room = (PAGE_W + 1)'(1 << PAGE_W) - (PAGE_W + 1)'(page_beat);
-    if (beats <= XFER_W'(AXI_MAX_BEATS) && beats <= XFER_W'(page_room)) begin
-      return BURST_W'(beats);
-    end else if (page_room < (PAGE_W + 1)'(AXI_MAX_BEATS)) begin
-      return BURST_W'(page_room);
-    end
-    return BURST_W'(AXI_MAX_BEATS);
-  endfunction
-
   always_ff @(posedge clk) begin
     if (accept) begin
       slot_beat_addr[alloc_ptr_q] <= req_addr[ADDR_W-1:BEAT_OFS_W];
       slot_mem_beats[alloc_ptr_q] <= mem_beats;
       slot_in_beats[alloc_ptr_q]  <= in_beats;
-      slot_first[alloc_ptr_q]     <= burst_length(mem_beats, req_addr[BEAT_OFS_W+:PAGE_W]);
+      slot_first[alloc_ptr_q]     <= dma_burst_length(mem_beats, req_addr[BEAT_OFS_W+:PAGE_W]);
       slot_shift[alloc_ptr_q]     <= start_lane;
       slot_end_lane[alloc_ptr_q]  <= start_lane + req_len[BEAT_OFS_W-1:0] - 1'b1;
       slot_extra[alloc_ptr_q]     <= (mem_beats != in_beats);
@@ -287,7 +274,7 @@ module ptd_dma_wr_client
                    && (iss_rows == slot_in_beats[iss_slot_q]));
   assign iss_failed = slot_failed_q[iss_slot_q];
   assign beats_rest = beats_left_q - XFER_W'(burst_q);
-  assign burst_next = burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
+  assign burst_next = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
 
   // A failed transfer issues no further burst. Its buffered rows sit between
   // its sent rows and those of the next transfer, and rows are freed in ring

@@ -24,6 +24,24 @@ package ptd_pkg;
   typedef logic [DMA_LEN_W-1:0] dma_len_t;
   typedef logic [AXI_DATA_W-1:0] beat_t;
 
+  // DMA burst split
+  localparam int unsigned DMA_XFER_W  = DMA_LEN_W - BEAT_OFS_W + 1;
+  localparam int unsigned DMA_BURST_W = $clog2(AXI_MAX_BEATS + 1);
+  localparam int unsigned DMA_PAGE_W  = $clog2(4096 / BEAT_BYTES);
+
+  // Bursts are split only at 32 beats and at 4 KiB boundaries
+  function automatic logic [DMA_BURST_W-1:0] dma_burst_length(
+      input logic [DMA_XFER_W-1:0] beats, input logic [DMA_PAGE_W-1:0] page_beat);
+    logic [DMA_PAGE_W:0] page_room;
+    page_room = (DMA_PAGE_W + 1)'(1 << DMA_PAGE_W) - (DMA_PAGE_W + 1)'(page_beat);
+    if (beats <= DMA_XFER_W'(AXI_MAX_BEATS) && beats <= DMA_XFER_W'(page_room)) begin
+      return DMA_BURST_W'(beats);
+    end else if (page_room < (DMA_PAGE_W + 1)'(AXI_MAX_BEATS)) begin
+      return DMA_BURST_W'(page_room);
+    end
+    return DMA_BURST_W'(AXI_MAX_BEATS);
+  endfunction
+
   // AXI response codes
   localparam logic [1:0] RESP_OKAY   = 2'b00;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
