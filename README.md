@@ -120,8 +120,9 @@ The results below were measured by the make target named in each row.
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue loses and duplicates no job, prefetch queues included, rings of 2 and 4 | proven, bounded (abc bmc3), depth 80 on rings of 2 and 64 on rings of 4; every pending job retires within 40 + 8 (n - 1) cycles once the environment turns cooperative | proof | `make formal` (about 6 minutes a task) |
 | Deliberate test bugs | M16 equivalent (eqy), the other 29 killed (M36 by the array run `early_beat`), 22 of them with a passing baseline after the rewrites and the others only before them | every row closed | `make mutants` (rows run in parts, not in one pass) |
+| Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,145 of 13,145 nets routed, 0 DRC, setup +650.5 / +797.2 ps, hold +21.1 / +48.9 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` |
 | Layout of `ptd_csr` (2,426 cells), 450 MHz, WC and BC | 2,742 of 2,742 nets routed, 0 DRC, setup +247.5 / +595.0 ps, hold +8.7 / +50.9 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` |
-| Unit cells (flops) after synthesis | `ptd_csr` 2,426 (317), `ptd_iter_ctrl` 21,362 (3,815), `ptd_job_queue` 13,708 (3,192), `ptd_output` 8,749 (1,999), `ptd_agu` 71,112 (10,088, 96 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat` |
+| Unit cells (flops) after synthesis | `ptd_csr` 2,426 (317), `ptd_iter_ctrl` 21,362 (3,815), `ptd_job_queue` 37,707 (7,123, 14 macros), `ptd_output` 8,749 (1,999), `ptd_agu` 71,112 (10,088, 96 macros), `ptd_siso_engine` 54,930 (7,204) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat` |
 
 ## Known issues
 
@@ -165,10 +166,17 @@ The results below were measured by the make target named in each row.
 * `make synth` of the full `ptd_top` was stopped by the out-of-memory killer
   during technology mapping (6.0 GB on a loaded machine). Cell count, area,
   macro count, slack and the per-unit breakdown of the top are not measured.
-* `make pnr` has finished for `ptd_csr` only. `ptd_iter_ctrl` was stopped in
-  detailed routing (setup +795.6 ps after global routing, no hold violation).
-  The other units were not run, and the glue of `ptd_siso_array` outside the
-  engines has no layout wrapper plan.
+* `make pnr` has finished for `ptd_csr` and `ptd_output` only.
+  `ptd_job_queue` (37,707 cells) was stopped in detailed routing. After
+  global routing its setup at WC is +2.1 ps on the path from `regs_cpl_size`
+  through the unit to `enc_done_ready`, and 18 hold violations remain at WC
+  (worst -13.4 ps, `regs_cpl_base[0]` to `cpl_wr.req_addr[0]`).
+  `ptd_iter_ctrl` was stopped in detailed routing (setup +795.6 ps after
+  global routing, no hold violation). `ptd_siso_engine` is 54,930 cells, too
+  large to lay out here beside other work (setup +1,115.4 ps at WC after
+  synthesis). `ptd_llr_store`, `ptd_perm_net` and the other units have not
+  been laid out, and the glue of `ptd_siso_array` outside the engines has no
+  layout wrapper.
 * `make test-netlist` has not run, because no `ptd_top` netlist exists.
 * Storage over 4,096 bits in flops: the hard-decision sets of `ptd_ext_store`
   (13,312 bits) have no written reason yet, and their move to masked
