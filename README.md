@@ -40,7 +40,7 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 
 The test command is `make -j4 ci`, which runs lint, test and elab side by
 side. `.ci/run` installs what is missing and calls it. On a clean clone with
-an empty HOME it took 1,012 seconds on this 8-core machine (`.ci/run`).
+an empty HOME it took 644 seconds on this 8-core machine (`.ci/run`).
 
 | Target | What it runs |
 | --- | --- |
