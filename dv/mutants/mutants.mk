@@ -2,11 +2,12 @@
 # mutants.mk : mutant run and the single runs it calls
 # =============================================================================
 
-MUTANT_JOBS      ?= $(JOBS)
+# Half of the machine, because make ci runs the other targets beside it
+MUTANT_JOBS      ?= 4
 MUTANT_COPY_JOBS ?= 1
 MUTANT_TIMEOUT   ?= 900
 
-.PHONY: mutants mutant-derm mutant-jq top-one
+.PHONY: mutants mutant-derm mutant-output mutant-jq top-one
 
 # Every row of dv/mutants/mutants.tsv, each against its own test
 mutants:
@@ -19,6 +20,9 @@ mutants:
 
 mutant-derm: $(DERM_SIM) $(DERM_BUILD)/cases.stamp
 	$(call derm_run,$(DERM_SIM),$(RUN))
+
+mutant-output: $(OUTPUT_SIM)
+	$(call output_run,$(OUTPUT_SIM),$(RUN))
 
 mutant-jq: $(JQ_BUILD)/queue_full/Vtb_jq
 	$(JQ_BUILD)/queue_full/Vtb_jq $(JQ_RUNARGS) +verilator+seed+$(RUN)
