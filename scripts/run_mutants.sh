@@ -93,14 +93,9 @@ test_key() {
   printf '%s' "$1" | cksum | cut -d' ' -f1
 }
 
-# Bench of a test command: its make target, or the top-level build of a
-# top-one run
+# Bench of a test command: its make target
 bench_of() {
-  local target=${1%% *}
-  case $target in
-    top-one) echo top-one ;;
-    *) echo "$target" ;;
-  esac
+  echo "${1%% *}"
 }
 
 # =============================================================================
