@@ -10,7 +10,7 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 
 FORMAL_AGU_TASKS := k40_m1 k40_m2 k40_m4 k48_m1 k48_m2 k48_m4 k48_m8 \
                     k56_m1 k56_m2 k56_m4 k64_m1 k64_m2 k64_m4 k64_m8
-FORMAL_JQ_TASKS  := ring2 ring4
+FORMAL_JQ_TASKS  := fetch4 fetch2 fetch_live2 cpl4 cpl2 cpl_live2
 
 # The longest runs come first, so a parallel make ends sooner
 FORMAL_RUNS := $(addprefix ptd_jq.,$(FORMAL_JQ_TASKS)) \
@@ -21,7 +21,8 @@ formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .pass,$(FORMAL_RUNS)))
 	@cat $^
 
 # One run per task. Anything but PASS, including a timeout or an undecided
-# engine, fails the target. The summary line carries the mode and depth.
+# engine, fails the target. The summary line carries the mode and depth, and
+# a proof in prove mode holds at every depth.
 $(FORMAL_BUILD)/%.pass: $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.sby) \
                         $(wildcard $(FORMAL_DIR)/../rtl/*.sv)
 	@mkdir -p $(FORMAL_BUILD)
@@ -29,7 +30,8 @@ $(FORMAL_BUILD)/%.pass: $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.sby) \
 	@proof=$(basename $*); task=$(subst .,,$(suffix $*)); \
 	work=$(FORMAL_BUILD)/$*; \
 	depth=$$(sed -n "s/^$$task: depth //p" $(FORMAL_DIR)/$$proof.sby); \
-	mode=$$(sed -n "s/^mode //p" $(FORMAL_DIR)/$$proof.sby); \
+	mode=$$(sed -n -e "s/^mode //p" -e "s/^$$task: mode //p" $(FORMAL_DIR)/$$proof.sby); \
+	if [ "$$mode" = prove ]; then depth=unbounded; fi; \
 	start=$$(date +%s); \
 	(cd $(FORMAL_DIR) && TMPDIR=/tmp timeout 1200 $(SBY) -f -d $$work $$proof.sby $$task \
 	  > $(FORMAL_BUILD)/$*.log 2>&1); \

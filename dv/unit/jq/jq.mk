@@ -27,6 +27,7 @@ JQ_RTL := \
 
 JQ_CHK := \
 	$(JQ_ROOT)/rtl/chk/ptd_job_queue_chk.sv \
+	$(JQ_ROOT)/rtl/chk/ptd_jq_order_chk.sv \
 	$(JQ_ROOT)/rtl/chk/ptd_axil_chk.sv
 
 # The C++ is built at -O0 because these runs are short and compile time
