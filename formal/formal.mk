@@ -8,9 +8,9 @@ SBY   ?= sby
 FORMAL_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 
-FORMAL_AGU_TASKS := k40_m1 k40_m2 k40_m4 k48_m1 k48_m2 k48_m4 k48_m8 \
-                    k56_m1 k56_m2 k56_m4 k64_m1 k64_m2 k64_m4 k64_m8
-FORMAL_JQ_TASKS  := fetch4 fetch2 fetch_live2 cpl4 cpl2 cpl_live2
+FORMAL_AGU_TASKS := k64_m1 k56_m1 k48_m1 k40_m1 k64_m2 k56_m2 k48_m2 \
+                    k40_m2 k64_m4 k56_m4 k48_m4 k40_m4 k64_m8 k48_m8
+FORMAL_JQ_TASKS  := fetch2 cpl4 fetch4 fetch_live2 cpl2 cpl_live2
 
 # The longest runs come first, so a parallel make ends sooner
 FORMAL_RUNS := $(addprefix ptd_jq.,$(FORMAL_JQ_TASKS)) \

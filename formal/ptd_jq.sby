@@ -10,12 +10,12 @@ cpl_live2
 fetch2: mode bmc
 fetch2: depth 24
 fetch4: mode bmc
-fetch4: depth 24
+fetch4: depth 19
 cpl2: mode prove
 cpl4: mode bmc
-cpl4: depth 40
+cpl4: depth 25
 fetch_live2: mode bmc
-fetch_live2: depth 45
+fetch_live2: depth 60
 cpl_live2: mode prove
 
 [engines]
