@@ -221,3 +221,178 @@ Run                What it adds
                    automatic window choice of 8, and period 1 on memory 2
                    with two windows and a start offset
 =================  ===========================================================
+
+6. Formal proofs
+================
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``, one run per task.
+Up to four tasks run side by side (``make -j4 formal``), the longest first. A
+task passes only when SymbiYosys reports PASS. A failed property, an engine
+that stops undecided and a run past its 20-minute limit each fail the target.
+Every task prints its result, mode, depth and wall time.
+
+6.1 QPP generator
+-----------------
+
+``ptd_agu_formal`` starts ``ptd_agu`` on one K and window count per task, with
+f1 and f2 free among the legal coefficients of that K, and follows one
+half-iteration. Every cycle must carry addresses that follow the QPP formula,
+lie below K, differ from each other and from every earlier address, and fall
+in different sub-banks. The half-iteration must end by FINISH_BY with every
+address of 0 to K - 1 seen. Each task is bounded at FINISH_BY + 2 cycles, so
+the whole half-iteration lies inside the bound.
+
+6.2 Job queue
+-------------
+
+The job-queue proof is split at the job tokens, which keeps each model
+small. ``ptd_jq_formal`` covers fetch, the prefetch queues and the checks up
+to the tokens handed to the decode and encode paths. ``ptd_jq_cpl_formal``
+covers ``ptd_jq_complete`` from the finished jobs to CPL_PROD. The sizes are
+reduced by parameter as given below.
+
+=================  ===================  ===========================
+Parameter          ``ptd_jq_formal``    ``ptd_jq_cpl_formal``
+=================  ===================  ===========================
+Ring entries       2 or 4 (task)        2 or 4 (task)
+``QUEUE_DEPTH``    2                    -
+``BURST_DESCS``    2                    -
+``TRANSFERS``      2                    -
+Checkers           1 per ring           -
+``CPL_SLOTS``      -                    2
+``CPL_BURST``      -                    2
+``CPL_TRANSFERS``  -                    2
+=================  ===================  ===========================
+
+The environment of both harnesses is free in every cycle of the proof.
+Software rings a doorbell by any number of entries that fits, toggles
+ENABLE, writes BASE or SIZE (two entries or the task's size), consumes
+records, clears a record-write error and rewrites CPL_SIZE, at most one
+register write per cycle and only where the register file accepts it
+(section 3.3 of the interface specification). The read and write ports
+accept requests and data and return beats and responses after any delay,
+and any read beat or write response can be SLVERR or DECERR. The paths take
+tokens and offer finished jobs, with any status, whenever they choose.
+
+Every descriptor is one of four kinds, chosen freely as software writes it.
+All four are otherwise a legal job at K = 40 with memory 3, polynomials 13
+and 15 (octal), one window and E = 120. The tag holds the slot index, the
+ring and a bit that flips each time software rewrites the slot, so a stale
+descriptor shows in the token.
+
+============  ======================  ================================
+Kind          Field                   Expected status and field
+============  ======================  ================================
+Good          f1 = 3, f2 = 10         OK
+Bad K         K = 0                   BAD_FIELD, K
+Bad QPP       f1 = 2                  BAD_FIELD, QPP
+Bad E         E = 0                   BAD_FIELD, E (after the QPP test)
+============  ======================  ================================
+
+The serial QPP test would need up to 54 cycles per job. It is replaced in the
+proof by ``formal/ptd_jq_qpp_stub.sv``, which answers 1 to 4 cycles after its
+start, at a free cycle, and passes exactly the pair f1 = 3, f2 = 10 at
+K = 40, as the real test does. The real test and its latency are covered by
+``tb_jq_check``. Registers without a reset start at zero in the proofs, which
+removes the unread parts of the 1,024-bit descriptor from the model. The
+design must not read such a register before writing it. The proofs assume
+this, and the simulations from random initial state check it.
+
+The properties are listed below. Each is an immediate assertion in the
+harness and a concurrent assertion of the same name in the bound checker
+``ptd_jq_order_chk``, which is on in ``make test-jq`` and every top-level run,
+except where the table says otherwise.
+
+======================  =====================================================
+Property                Meaning
+======================  =====================================================
+``a_read_window``       A descriptor read covers one to BURST_DESCS entries
+                        from CONS to PROD - 1 and no other
+``a_cons_step``         CONS advances by at most one per cycle
+``a_cons_range``        CONS stays inside the ring
+``a_cons_bound``        CONS never passes PROD
+``a_job_consumed``      A token leaves only for a consumed descriptor
+``a_job_order``         Tokens of a ring leave in ring order, each consumed
+                        descriptor exactly once
+``a_job_status``        A token carries the status and field of its kind, or
+                        FETCH_ERR only after a failed beat of its descriptor
+                        (the checker holds the FETCH_ERR part)
+``a_job_tag``           A token carries its descriptor's tag (proof only,
+                        because the tags are the proof's)
+``a_open_bound``        A ring holds at most QUEUE_DEPTH + 2 consumed
+                        descriptors before their tokens (proof only)
+``a_cpl_step``          CPL_PROD advances by at most one per cycle
+``a_cpl_range``         CPL_PROD stays inside the ring
+``a_record_room``       No record is written into a slot from CPL_CONS to
+                        CPL_PROD - 1
+``a_record_written``    CPL_PROD passes a slot only after the write of its
+                        record has returned OKAY
+``a_record_consumed``   Every record passed belongs to a job taken and not
+                        yet passed (in the checker, to a consumed descriptor)
+``a_record_order``      Records are passed in the order their jobs were
+                        taken, with their ring, index, tag and status
+                        (in the checker, ring index order per ring)
+``a_record_phase``      Every record passed has the phase of its pass
+                        through the ring
+``a_taken_bound``       At most CPL_SLOTS jobs are taken and not yet passed
+                        (proof only)
+``a_record_status``     A FETCH_ERR record retires only after a failed read
+                        beat of its descriptor (checker only, the proofs
+                        hold it in ``a_job_status`` and ``a_record_order``)
+``a_drained``           Liveness, below (``a_no_loss`` in the checker)
+======================  =====================================================
+
+Liveness is proven under a fairness assumption: at some cycle the
+environment turns cooperative and stays so. From then on software writes no
+register except to consume records and clear a write error, both rings are
+enabled, every port is ready and answers at once without error, and both
+paths take every token. With n jobs pending at that cycle (descriptors from
+CONS to PROD - 1 and consumed jobs not yet handed over or retired), the
+fetch harness requires every pending descriptor to reach its path within
+40 + 8 (n - 1) cycles, and the completion harness requires every offered or
+taken job to be passed by CPL_PROD within 16 + 4 (n - 1) cycles. In the
+completion task the cooperative phase may start at any cycle up to 255 after
+reset, and the proof is unbounded because the bound counters are part of the
+proved state. In the fetch task it starts at most 6 cycles after reset, so
+that the bound ends within the depth. In simulation, ``a_no_loss`` requires
+every consumed job to retire within a million cycles unless a record-write
+error is pending.
+
+The split leaves the wiring between the two parts in ``ptd_job_queue`` (the
+ring of each finished job and the path for encode jobs without the encoder)
+and the interrupt unit outside the proofs. The order checker covers them end
+to end in simulation.
+
+6.3 Results
+-----------
+
+The job-queue tasks of the last ``make -j4 formal`` run are listed below. The
+whole target, with the 14 QPP tasks (all PASS, depth 49 to 78, 37 to 91 s
+each), took 634 s of wall time on a shared machine with a load of about 25.
+Each engine run is single-threaded.
+
+=================  ============  ==========  =========  ======  ========
+Task               Harness       Ring        Engine     Depth   Time (s)
+=================  ============  ==========  =========  ======  ========
+``fetch2``         fetch         2           bmc3       24      456
+``fetch4``         fetch         2 and 4     bmc3       19      380
+``fetch_live2``    fetch         2           bmc3       60      395
+``cpl2``           completion    2           pdr        any     223
+``cpl4``           completion    4           bmc3       25      168
+``cpl_live2``      completion    2           pdr        any     65
+=================  ============  ==========  =========  ======  ========
+
+The bounded depths are set by run time, not by the longest job lifetime,
+and they do not cover it. With the free environment the time of abc bmc3
+doubles with every step past step 18. The first job token can leave at step
+22 (a planted fault in the status check fails there), so ``fetch2`` covers
+the first token of each ring after any interleaving of doorbells, ENABLE
+toggles, BASE and SIZE writes, read delays and failed beats before it.
+``fetch4`` reaches no token, which leaves it the read and CONS properties
+with reads of two descriptors. ``cpl4`` covers the first records of a ring
+of four, with write errors and rewrites. abc pdr proved the CONS properties
+of the fetch harness but not the token properties, and it did not converge
+on ``a_record_order`` and ``a_record_phase`` on rings of four, each within
+25 minutes. The liveness checks fail on a drain bound that is too short
+(planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
+completion), so they are not vacuous.
