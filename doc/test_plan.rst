@@ -390,9 +390,9 @@ the first token of each ring after any interleaving of doorbells, ENABLE
 toggles, BASE and SIZE writes, read delays and failed beats before it.
 ``fetch4`` reaches no token, which leaves it the read and CONS properties
 with reads of two descriptors. ``cpl4`` covers the first records of a ring
-of four, with write errors and rewrites. abc pdr proved the CONS properties
-of the fetch harness but not the token properties, and it did not converge
-on ``a_record_order`` and ``a_record_phase`` on rings of four, each within
-25 minutes. The liveness checks fail on a drain bound that is too short
+of four, with write errors and rewrites. Given about 10 minutes, abc pdr
+proved the read and CONS properties of the fetch harness but none of the
+token properties. Given 28 minutes on the completion ring of four, it proved
+every property but ``a_record_order`` and ``a_record_phase``. The liveness checks fail on a drain bound that is too short
 (planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
 completion), so they are not vacuous.
