@@ -1,3 +1,11 @@
+# =============================================================================
+# ptd_jq.sby : job queue proofs, split at the job tokens
+# =============================================================================
+# The bounded depths are limited by run time. The first job token can leave
+# at step 22, so fetch2 covers the first token of each ring and fetch4 only
+# the read and CONS properties. Registers without a reset start at zero,
+# which drops the unread descriptor bits from the model.
+
 [tasks]
 fetch2
 fetch4

@@ -63,9 +63,10 @@ module ptd_jq_formal
   // Reset and the cooperative phase
   // ===========================================================================
   // Only the liveness task has a cooperative phase. It starts when quiet is
-  // first seen. From then on software writes no register, both rings are
-  // enabled, the read port answers every request at once without error, and
-  // both paths take every job at once.
+  // first seen, or CALM_BY cycles after reset at the latest. From then on
+  // software writes no register, both rings are enabled, the read port
+  // answers every request at once without error, and both paths take every
+  // job at once.
   logic       rst_n;
   logic [1:0] reset_count;
   logic       calm;
