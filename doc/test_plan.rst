@@ -306,8 +306,8 @@ except where the table says otherwise.
 ======================  =====================================================
 Property                Meaning
 ======================  =====================================================
-``a_read_window``       A descriptor read covers one to BURST_DESCS entries
-                        from CONS to PROD - 1 and no other
+``a_read_window``       A descriptor read lies in its ring and covers at
+                        least one entry, all from CONS to PROD - 1
 ``a_cons_step``         CONS advances by at most one per cycle
 ``a_cons_range``        CONS stays inside the ring
 ``a_cons_bound``        CONS never passes PROD
