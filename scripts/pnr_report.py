@@ -13,6 +13,7 @@ SIGNOFF = {
     "nets": re.compile(r"nets (\d+) routed (\d+)$"),
     "slack": re.compile(r"(setup|hold) (WC|BC) (-?\d+(?:\.\d+)?)$"),
 }
+CELLS_LINE = re.compile(r"\s*(\d+)\s+\S+\s+cells$")
 DRC_LINE = re.compile(r"(violation type: .*|\s+srcs: .*|\s+(comment|congestion information): .*|"
                       r"\s+bbox = .* on Layer \S+|\s*)$")
 
@@ -34,6 +35,14 @@ def read_signoff(path):
     return nets, routed, slack
 
 
+def read_cells(path):
+    counts = [int(match.group(1)) for match in map(CELLS_LINE.match, path.read_text().splitlines())
+              if match]
+    if not counts:
+        raise ValueError(f"{path}: no cell count")
+    return counts[0]
+
+
 def read_drc(path):
     count = 0
     for line in path.read_text().splitlines():
@@ -50,24 +59,25 @@ def main():
     failed = False
 
     # Table
-    heading = ["unit", "nets", "routed", "drc"]
+    heading = ["unit", "cells", "nets", "routed", "drc"]
     heading += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
-    print(f"{heading[0]:<20}" + "".join(f"{h:>10}" for h in heading[1:]))
+    print(f"{heading[0]:<22}" + "".join(f"{h:>10}" for h in heading[1:]))
     for unit in sys.argv[2:]:
         reports = build / unit / "reports" / "asap7" / unit / "base"
         try:
+            cells = read_cells(reports / "synth_stat.txt")
             nets, routed, slack = read_signoff(reports / "signoff.rpt")
             drc = read_drc(reports / "5_route_drc.rpt")
         except (OSError, ValueError) as error:
-            print(f"{unit:<20}  FAIL {error}")
+            print(f"{unit:<22}  FAIL {error}")
             failed = True
             continue
-        figures = [unit, nets, routed, drc]
+        figures = [unit, cells, nets, routed, drc]
         figures += [f"{slack[(check, corner)]:.1f}" for corner in CORNERS
                     for check in ("setup", "hold")]
         passed = routed == nets and drc == 0 and min(slack.values()) >= 0.0
         failed |= not passed
-        print(f"{unit:<20}" + "".join(f"{str(f):>10}" for f in figures[1:]) +
+        print(f"{unit:<22}" + "".join(f"{str(f):>10}" for f in figures[1:]) +
               ("  pass" if passed else "  FAIL"))
     sys.exit(1 if failed else 0)
 
