@@ -6,14 +6,14 @@ WORK        ?= $(abspath ../build/syn/$(DESIGN_NAME))
 FLOW        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
               DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK) FLOW_VARIANT=base
 
-# Units of ptd_top laid out one by one, smallest first. One SISO engine
-# stands for the eight of the array, and the array's other units are laid out
-# together. The AGU is too large whole, so it is laid out as its table RAM and
-# the rest.
-PNR_UNITS ?= ptd_csr_flat ptd_output_flat ptd_iter_ctrl_flat ptd_job_queue_flat \
+# Units of ptd_top laid out one by one, in order of cell count after
+# synthesis where it is known. One SISO engine stands for the eight of the
+# array, and the array's other units are laid out together. The AGU is laid
+# out as its table RAM and the rest.
+PNR_UNITS ?= ptd_csr_flat ptd_output_flat ptd_agu_core_flat ptd_iter_ctrl_flat \
+             ptd_array_glue_flat ptd_job_queue_flat ptd_agu_table_flat ptd_siso_engine \
              ptd_derm_flat ptd_dma_flat ptd_encoder_flat ptd_perm_net_flat \
-             ptd_llr_store_flat ptd_ext_store_flat ptd_array_glue_flat \
-             ptd_agu_core_flat ptd_agu_table_flat ptd_siso_engine
+             ptd_llr_store_flat ptd_ext_store_flat
 
 .PHONY: synth floorplan pnr pnr-all timing
 
