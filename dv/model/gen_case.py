@@ -119,6 +119,7 @@ class Case:
         self.preload = []
         self.checked = []
         self.harq_buffers = {}
+        self.out_buffers = {}
         self.info_bits = {}
         self.packed = None
 
@@ -289,6 +290,14 @@ def build_job(case, spec, number):
         else:
             d["harq_addr"] = case.alloc.take(ncb)
 
+    # jobs of one ring can share their output buffers
+    share_out = spec.get("out_buffer")
+    if share_out is not None:
+        names = ("out_addr", "soft_addr") if d.get("soft_out") and ring == job.RING_DEC else ("out_addr",)
+        shared = case.out_buffers.setdefault((ring, share_out), {})
+        for name in names:
+            d[name] = shared.setdefault(name, d[name])
+
     # unused addresses still point somewhere harmless
     for name in ("in_addr", "harq_addr", "table_addr", "out_addr", "soft_addr"):
         if name not in d:
@@ -326,6 +335,106 @@ def fault_range(info, fault):
 
 
 # =============================================================================
+# Random job streams
+# =============================================================================
+
+CODES = {2: [(0x7, 0x5), (0x5, 0x7), (0x7, 0x3), (0x5, 0x3)],
+         3: [(0xD, 0xB), (0xB, 0xD), (0xF, 0xB), (0x9, 0xF), (0xD, 0xF)]}
+
+# Field overrides that fail one check each, by field code
+BAD_DECODE = [
+    (2, {"k": 44}), (3, {"windows": 3}), (4, {"memory": 1}), (5, {"poly_fb": 0x6}),
+    (6, {"poly_ff": 0}), (8, {"f1": 2}), (9, {"e": 40}), (10, {"k0": 0x7FFF}),
+    (11, {"punct_mask": 0, "punct_period": 3}), (12, {"harq_mode": 3}), (14, {"in_shift": 4}),
+    (15, {"half_limit": 33}), (16, {"min_half": 40}), (17, {"crc_len": 25}), (18, {"scale": [17]}),
+]
+BAD_ENCODE = [(1, {"op": 1}), (2, {"k": 36}), (4, {"memory": 0}), (8, {"f2": 1}),
+              (9, {"e": 6000}), (11, {"punct_period": 0})]
+
+
+def random_stream(defn, seed):
+    """Job specs drawn from the case seed, legal and illegal, both rings."""
+    params = defn["random"]
+    rng = np.random.default_rng(seed_of(f"{seed}/random"))
+    draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
+    chance = lambda p: bool(rng.random() < p)
+    k_max = params.get("k_max", 512)
+    enc_k_max = params.get("enc_k_max", 2048)
+    half_max = params.get("half_max", 6)
+    fault_kinds = params.get("fault_kinds", [])
+    specs = []
+    for n in range(params["jobs"]):
+        encode = chance(params.get("enc_share", 0.4))
+        k = 8 * draw(5, (enc_k_max if encode else k_max) // 8)
+        m = draw(2, 3)
+        fb, ff = CODES[m][draw(0, len(CODES[m]) - 1)]
+        ncb = 3 * k + 4 * m
+        spec = dict(k=k, memory=m, poly_fb=fb, poly_ff=ff, e=draw(-(-20 * k // 19), min(5 * k, ncb + k)),
+                    k0=draw(0, ncb - 1), ebn0_db=round(float(rng.uniform(0.5, 4.0)), 2))
+        period = draw(1, 32)
+        spec["punct_period"] = period
+        spec["punct_mask"] = draw(1, (1 << period) - 1) if chance(0.7) else (1 << period) - 1
+        if chance(params.get("table_share", 0.2)):
+            spec["table"] = ["qpp", "random", "random", "random", "duplicate", "range"][draw(0, 5)]
+        if encode:
+            spec["ring"] = "enc"
+        else:
+            windows = [w for w in (0, 1, 2, 4, 8) if (k // (w or (8 if k % 16 == 0 else 4))) % 2 == 0]
+            spec["windows"] = windows[draw(0, len(windows) - 1)]
+            spec["harq_mode"] = draw(0, 2)
+            spec["soft_out"] = draw(0, 1)
+            spec["in_shift"] = draw(-3, 3)
+            spec["dec_shift"] = draw(0, 3)
+            spec["llr_gain"] = float(2 ** (-spec["in_shift"])) * 4.0
+            spec["half_limit"] = draw(1, half_max)
+            spec["min_half"] = draw(0, spec["half_limit"])
+            spec["stab_en"] = draw(0, 1)
+            if chance(0.4):
+                spec["crc"] = True
+                spec["crc_len"], spec["crc_poly"] = [(8, 0x9B), (16, 0x1021), (24, CRC24_POLY)][draw(0, 2)]
+            spec["scale"] = [draw(0, 16) for _ in range(draw(1, 4))]
+
+            # A retransmission combines onto the buffer of an earlier job
+            earlier = [s for s in specs if s.get("ring") != "enc" and "table" not in s
+                       and s.get("harq_mode") and "override" not in s and "faults" not in s]
+            if earlier and chance(params.get("retx_share", 0.15)):
+                first = earlier[draw(0, len(earlier) - 1)]
+                first.setdefault("harq_buffer", f"buffer{len(specs)}")
+                for key in ("k", "memory", "poly_fb", "poly_ff", "windows"):
+                    spec[key] = first[key]
+                spec.pop("table", None)
+                spec["harq_mode"] = 2
+                spec["harq_buffer"] = first["harq_buffer"]
+                ncb = 3 * spec["k"] + 4 * spec["memory"]
+                spec["k0"] = draw(0, ncb - 1)
+                spec["e"] = draw(-(-20 * spec["k"] // 19), 5 * spec["k"])
+
+        if "harq_buffer" not in spec and chance(params.get("bad_share", 0.15)):
+            code, fields = (BAD_ENCODE if encode else BAD_DECODE)[draw(0, len(BAD_ENCODE if encode else BAD_DECODE) - 1)]
+            spec["override"] = dict(fields)
+        elif "harq_buffer" not in spec and fault_kinds and chance(params.get("fault_share", 0.2)):
+            usable = [kind for kind in fault_kinds if kind in ("desc", "in", "out")
+                      or (kind == "table" and "table" in spec)
+                      or (not encode and kind == "harq_rd" and spec.get("harq_mode") == 2)
+                      or (not encode and kind == "harq_wr" and spec.get("harq_mode"))
+                      or (not encode and kind == "soft" and spec.get("soft_out"))]
+            if usable:
+                kind = usable[draw(0, len(usable) - 1)]
+                fault = {"on": kind, "resp": "DECERR" if chance(0.5) else "SLVERR",
+                         "at": round(float(rng.random()), 3)}
+                if kind == "desc":
+                    fault["beat"] = draw(0, 3)
+                spec["faults"] = [fault]
+        same_ring = [s for s in specs if s.get("ring", "dec") == spec.get("ring", "dec")]
+        if same_ring and chance(params.get("out_share", 0.0)):
+            first = same_ring[draw(0, len(same_ring) - 1)]
+            first.setdefault("out_buffer", f"out{len(specs)}")
+            spec["out_buffer"] = first["out_buffer"]
+        specs.append(spec)
+    return specs
+
+
+# =============================================================================
 # Case assembly
 # =============================================================================
 
@@ -339,7 +448,10 @@ def ring_log2(count, minimum):
 def generate(definition, outdir):
     case = Case(definition)
     defn = case.defn
-    specs = [{**defn.get("defaults", {}), **spec} for spec in defn["jobs"]]
+    listed = defn.get("jobs", [])
+    if "random" in defn:
+        listed = listed + random_stream(defn, defn.get("seed", case.name))
+    specs = [{**defn.get("defaults", {}), **spec} for spec in listed]
     ring_of = [job.RING_ENC if spec.get("ring", "dec") == "enc" else job.RING_DEC for spec in specs]
 
     # rings sized to hold every distinct descriptor unless the case fixes them
@@ -386,7 +498,10 @@ def generate(definition, outdir):
     for info in jobs:
         for fault in info["faults"]:
             resp = RESP_CODES[fault.get("resp", "SLVERR")]
-            if fault["on"] == "desc":
+            if fault["on"] == "desc" and "beat" in fault:
+                lo = info["slot"] + job.BEAT_BYTES * fault["beat"]
+                hi, kind = lo + job.BEAT_BYTES, "ERR_RD"
+            elif fault["on"] == "desc":
                 lo, hi, kind = info["slot"], info["slot"] + job.DESC_BYTES, "ERR_RD"
             elif fault["on"] == "cpl":
                 slot = cpl_base + job.CPL_BYTES * fault["record"]
