@@ -409,6 +409,13 @@ def random_stream(defn, seed):
                 spec["k0"] = draw(0, ncb - 1)
                 spec["e"] = draw(-(-20 * spec["k"] // 19), 5 * spec["k"])
 
+        # Builds without options run mostly jobs that need none
+        if "option_share" in params and not chance(params["option_share"]):
+            spec.pop("table", None)
+            if not encode:
+                spec["soft_out"] = 0
+                spec["harq_mode"] = 0
+
         if "harq_buffer" not in spec and chance(params.get("bad_share", 0.15)):
             code, fields = (BAD_ENCODE if encode else BAD_DECODE)[draw(0, len(BAD_ENCODE if encode else BAD_DECODE) - 1)]
             spec["override"] = dict(fields)

@@ -128,6 +128,10 @@ module ptd_tb_case
   // ===========================================================================
   localparam int unsigned CPL_WRITE_RECORDS = 8;
 
+  bit check_irq = 1'b0;
+
+  initial check_irq = $test$plusargs("check_irq");
+
   int unsigned forced_seen = 0;
 
   // Software's answer to a failed record write: remove the cause, then clear
@@ -141,6 +145,11 @@ module ptd_tb_case
     u_axil.read_ok(R_CPL_ERR, error);
     if (!error[0]) return;
     u_axil.read_ok(R_CPL_ERR_INDEX, index);
+    if (check_irq) begin
+      logic [31:0] status;
+      u_axil.read_ok(R_IRQ_STATUS, status);
+      if ((status & IRQ_CPL_WRITE) == 0) fail("CPL_ERR.VALID set without IRQ_STATUS.CPL_WRITE");
+    end
 
     // The failed write starts at INDEX and can carry up to eight records,
     // never past the ring end
@@ -162,11 +171,72 @@ module ptd_tb_case
     u_drv.reg_write(R_CPL_ERR, CPL_ERR_VALID);
   endtask
 
+  // ===========================================================================
+  // Interrupt causes at each poll
+  // ===========================================================================
+  // Under +check_irq every poll reads IRQ_STATUS before and after it reads the
+  // new records. A COUNT or ERROR bit seen before must be explained by records
+  // that arrived since the last acknowledgement, because that acknowledgement
+  // was followed by a write of 1 to the bits. After the read, the records
+  // still pending must have set the bits their conditions call for.
+  task automatic poll_irq(output int unsigned count, input int unsigned total);
+    logic        [31:0] earlier;
+    logic        [31:0] later;
+    logic        [31:0] prod;
+    logic        [31:0] threshold;
+    logic        [31:0] timeout;
+    logic        [31:0] mask;
+    int unsigned        acked = u_drv.cpl_cons;
+    int unsigned        pending;
+    bit                 error_seen = 1'b0;
+
+    u_axil.read_ok(R_IRQ_STATUS, earlier);
+    u_axil.read_ok(R_COAL_COUNT, threshold);
+    u_axil.read_ok(R_COAL_TIMEOUT, timeout);
+    u_axil.read_ok(R_IRQ_MASK, mask);
+    u_axil.read_ok(R_CPL_PROD, prod);
+    count = 0;
+    while (u_drv.cpl_cons != prod[15:0] && u_drv.consumed < total) begin
+      u_drv.consume_one();
+      if (u_drv.last_record[8*'h04+:8] != 8'(ST_OK)) error_seen = 1'b1;
+      count++;
+    end
+    pending = (prod[15:0] + u_drv.cpl_size() - acked) % u_drv.cpl_size();
+
+    // Bits set since the last acknowledgement
+    if ((earlier & IRQ_ERROR) != 0 && !error_seen) begin
+      fail($sformatf("IRQ_STATUS.ERROR set with no error record among %0d new ones", pending));
+    end
+    if ((earlier & IRQ_COUNT) != 0 && (threshold[15:0] == 0 || pending < threshold[15:0])) begin
+      fail($sformatf("IRQ_STATUS.COUNT set with %0d records pending, COAL_COUNT %0d", pending,
+                     threshold[15:0]));
+    end
+    if ((earlier & IRQ_TIMER) != 0 && timeout[23:0] == 0) fail("IRQ_STATUS.TIMER with COAL_TIMEOUT 0");
+
+    // Bits the pending records call for
+    u_axil.read_ok(R_IRQ_STATUS, later);
+    if (error_seen && (later & IRQ_ERROR) == 0) fail("error record pending without IRQ_STATUS.ERROR");
+    if (threshold[15:0] != 0 && pending >= threshold[15:0] && (later & IRQ_COUNT) == 0) begin
+      fail($sformatf("%0d records pending, COAL_COUNT %0d, without IRQ_STATUS.COUNT", pending,
+                     threshold[15:0]));
+    end
+    repeat (2) @(posedge clk);
+    if ((later & mask & 32'hF) != 0 && u_irq.level !== 1'b1) begin
+      fail($sformatf("irq low with IRQ_STATUS %01h and IRQ_MASK %01h", later[3:0], mask[3:0]));
+    end
+
+    if (count != 0) begin
+      u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+      u_drv.reg_write(R_IRQ_STATUS, IRQ_COUNT | IRQ_TIMER | IRQ_ERROR);
+    end
+  endtask
+
   task automatic wait_case(input int unsigned total);
     int unsigned     count;
     longint unsigned start = cycle;
     forever begin
-      u_drv.poll(count, total);
+      if (check_irq) poll_irq(count, total);
+      else u_drv.poll(count, total);
       if (u_drv.consumed >= total) break;
       if (count == 0) recover_cpl_error();
       if (cycle - start > CASE_TIMEOUT) begin

@@ -1505,6 +1505,419 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // Ring control during descriptor reads
+  // ===========================================================================
+  // Descriptor beats read per slot of a ring since a point in the read log.
+  // No read may run past the last entry of the ring.
+  function automatic void count_slot_reads(input int ring, input int unsigned log_from,
+                                           output int unsigned beats[int unsigned]);
+    longint unsigned base = u_drv.ring_base[ring];
+    longint unsigned limit = base + longint'(u_drv.ring_size(ring)) * DESC_BYTES;
+    longint unsigned first;
+    longint unsigned addr;
+    beats.delete();
+    for (int i = int'(log_from); i < u_mem.ar_log.size(); i++) begin
+      if (u_mem.ar_log[i].id != RID_DESC) continue;
+      first = u_mem.ar_log[i].addr & ~longint'(BEAT_BYTES - 1);
+      if (first < base || first >= limit) continue;
+      if (first + (longint'(u_mem.ar_log[i].len) + 1) * BEAT_BYTES > limit) begin
+        fail($sformatf("descriptor read at %012h, len %0d, runs past the end of ring %0d",
+                       u_mem.ar_log[i].addr, u_mem.ar_log[i].len, ring));
+      end
+      for (int b = 0; b <= int'(u_mem.ar_log[i].len); b++) begin
+        addr = first + longint'(b) * BEAT_BYTES;
+        beats[int'((addr-base)/DESC_BYTES)]++;
+      end
+    end
+  endfunction
+
+  function automatic void expect_slot_reads(input int ring, input int unsigned log_from,
+                                            input int unsigned reads[$]);
+    int unsigned beats[int unsigned];
+    int unsigned got;
+    count_slot_reads(ring, log_from, beats);
+    foreach (reads[s]) begin
+      got = beats.exists(s) ? beats[s] : 0;
+      if (got != reads[s] * DESC_BYTES / BEAT_BYTES) begin
+        fail($sformatf("ring %0d slot %0d: %0d beats read, expected %0d reads of it", ring, s, got,
+                       reads[s]));
+      end
+    end
+  endfunction
+
+  task automatic wait_ctrl_idle(input int ring, input longint unsigned timeout);
+    logic [31:0] value;
+    longint unsigned start = cycle;
+    do begin
+      u_axil.read_ok(ring_reg(ring, OFS_CTRL), value);
+      if (cycle - start > timeout) fail($sformatf("ring %0d ACTIVE still set", ring));
+    end while ((value & CTRL_ACTIVE) != 0);
+  endtask
+
+  task automatic wait_cons(input int ring, input int unsigned index,
+                           input longint unsigned timeout);
+    logic [31:0] value;
+    longint unsigned start = cycle;
+    do begin
+      u_axil.read_ok(ring_reg(ring, OFS_CONS), value);
+      if (cycle - start > timeout) begin
+        fail($sformatf("ring %0d CONS is %0d, not %0d", ring, value[15:0], index));
+      end
+    end while (value[15:0] != index);
+  endtask
+
+  // A long decode job holds the ring while the shorter ones behind it are read
+  // ahead. Doorbells land during multi-descriptor reads, ENABLE is cleared with
+  // a read in flight, the ring moves while its received jobs still wait, and
+  // the moved ring is read across its end while received slots are reused.
+  task automatic test_fetch_ring_ctrl();
+    localparam longint unsigned MOVED_RING = DEC_RING + 64'h0010_0000;
+    localparam int unsigned FIRST_JOBS = 30;
+    desc_t           d;
+    logic     [31:0] value;
+    int unsigned     stopped;
+    int unsigned     first_region[FIRST_JOBS];
+    int unsigned     fetches;
+    int unsigned     log_from;
+    int unsigned     reads     [$];
+    bit              in_flight;
+    longint unsigned start;
+
+    u_mem.rd_latency_min = 300;
+    u_mem.rd_latency_max = 300;
+    u_mem.log_ar = 1'b1;
+    start_rings(5, 4, 7);
+
+    // Doorbells while reads are in flight
+    d = desc_decode_long(32'hFC_0000, 8);
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    for (int i = 1; i < FIRST_JOBS; i++) begin
+      first_region[i] = pool.regions.size();
+      void'(post_plain(0, 32'hFC_0000 + i));
+    end
+    u_drv.reg_write(R_DEC_PROD, 32'h1);
+    while (u_mem.rd_bursts[RID_DESC] == 0) @(posedge clk);
+    u_drv.reg_write(R_DEC_PROD, 32'h5);
+    u_drv.reg_write(R_DEC_PROD, 32'h5);
+    idle(3);
+    u_drv.reg_write(R_DEC_PROD, 32'd14);
+    idle(40);
+
+    // Later reads take long enough to be in flight across the register writes
+    u_mem.rd_latency_min = 1500;
+    u_mem.rd_latency_max = 1500;
+    u_drv.reg_write(R_DEC_PROD, 32'(FIRST_JOBS));
+
+    // ENABLE cleared with descriptors received and a read in flight
+    start = cycle;
+    forever begin
+      u_axil.read_ok(R_DEC_CONS, value);
+      in_flight = 1'b0;
+      foreach (u_mem.rd_queue[RID_DESC][i]) begin
+        if (u_mem.rd_queue[RID_DESC][i].due > cycle + 200) in_flight = 1'b1;
+      end
+      if (value[15:0] >= 8 && value[15:0] < FIRST_JOBS - 1 && in_flight) break;
+      if (value[15:0] >= FIRST_JOBS - 1 || cycle - start > JOB_TIMEOUT) begin
+        fail($sformatf("no read in flight with 8 to %0d descriptors received", FIRST_JOBS - 2));
+      end
+    end
+    u_drv.enable_ring(0, 1'b0);
+
+    // BASE and SIZE writes are ignored while the read is in flight
+    u_axil.write_ok(R_DEC_BASE_LO, MOVED_RING[31:0]);
+    u_axil.write_ok(R_DEC_SIZE, 32'h4);
+    if (u_mem.rd_queue[RID_DESC].size() == 0) fail("descriptor read ended before the locked writes");
+    expect_field(R_DEC_CTRL, CTRL_ACTIVE, CTRL_ACTIVE | CTRL_ENABLE, "ACTIVE after disable");
+    expect_reg(R_DEC_BASE_LO, DEC_RING[31:0], "DEC_BASE_LO written while ACTIVE");
+    expect_reg(R_DEC_SIZE, 32'h5, "DEC_SIZE written while ACTIVE");
+
+    // Reads in flight complete and nothing more is read
+    wait_ctrl_idle(0, JOB_TIMEOUT);
+    u_mem.rd_latency_min = 300;
+    u_mem.rd_latency_max = 300;
+    u_axil.read_ok(R_DEC_CONS, value);
+    stopped = value[15:0];
+    fetches = u_mem.rd_bursts[RID_DESC];
+    idle(800);
+    expect_field(R_DEC_CONS, 32'(stopped), 32'hFFFF, "DEC_CONS after ACTIVE cleared");
+    if (u_mem.rd_bursts[RID_DESC] != fetches) fail("descriptor read after ACTIVE was cleared");
+    note($sformatf("ring disabled with %0d of %0d descriptors received", stopped, FIRST_JOBS));
+    for (int s = 0; s < 32; s++) reads.push_back(s < int'(stopped) ? 1 : 0);
+    expect_slot_reads(0, 0, reads);
+    while (u_drv.board.pending(0) > stopped) begin
+      void'(u_drv.board.expected[0].pop_back());
+      void'(u_drv.board.mask[0].pop_back());
+    end
+
+    // Jobs that were never read leave their output buffers alone
+    for (int r = int'(first_region[stopped]); r < pool.regions.size(); r++) begin
+      if (pool.regions[r].value != GUARD_FILL) pool.regions[r].value = STALE_FILL;
+    end
+
+    // Move and resize the ring while its received jobs still wait
+    log_from = u_mem.ar_log.size();
+    u_drv.setup_ring(0, MOVED_RING, 4);
+    expect_reg(R_DEC_BASE_LO, MOVED_RING[31:0], "DEC_BASE_LO after the move");
+    expect_reg(R_DEC_SIZE, 32'h4, "DEC_SIZE after the move");
+    expect_field(R_DEC_PROD, 32'h0, 32'hFFFF, "DEC_PROD after the move");
+    expect_field(R_DEC_CONS, 32'h0, 32'hFFFF, "DEC_CONS after the move");
+    u_drv.enable_ring(0, 1'b1);
+
+    // Twelve jobs, then ten across the ring end into received slots
+    d = desc_decode_long(32'hFC_1000, 6);
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    for (int i = 1; i < 12; i++) void'(post_plain(0, 32'hFC_1000 + i));
+    u_drv.doorbell(0);
+    wait_cons(0, 12, JOB_TIMEOUT);
+    for (int i = 0; i < 10; i++) void'(post_plain(0, 32'hFC_1100 + i));
+    u_drv.doorbell(0);
+    wait_cons(0, 6, JOB_TIMEOUT);
+    for (int i = 0; i < 9; i++) void'(post_plain(0, 32'hFC_1200 + i));
+    u_drv.doorbell(0);
+    finish_jobs();
+    reads.delete();
+    for (int s = 0; s < 16; s++) reads.push_back(s < 15 ? 2 : 1);
+    expect_slot_reads(0, log_from, reads);
+    u_mem.rd_latency_min = 20;
+    u_mem.rd_latency_max = 60;
+  endtask
+
+  // Rings of four and two slots are kept as full as software may keep them,
+  // with random read latency. One descriptor in six gets an error on one of
+  // its beats, which stays until CONS has passed that descriptor.
+  typedef struct packed {
+    logic [1:0]  ring;
+    logic [31:0] position;
+    logic [63:0] low;
+  } slot_fault_t;
+
+  task automatic test_fetch_small_rings();
+    localparam int unsigned JOBS = 40;
+    int unsigned     posted    [2];
+    int unsigned     received  [2];
+    int unsigned     last_cons [2];
+    int unsigned     size;
+    int unsigned     index;
+    int unsigned     count;
+    int unsigned     beats     [int unsigned];
+    logic     [31:0] value;
+    logic     [ 1:0] resp;
+    longint unsigned low;
+    slot_fault_t     faults    [$];
+    longint unsigned start = cycle;
+
+    u_mem.rd_latency_min = 5;
+    u_mem.rd_latency_max = 200;
+    u_mem.log_ar = 1'b1;
+    start_rings(2, 1, 2);
+    posted    = '{0, 0};
+    received  = '{0, 0};
+    last_cons = '{0, 0};
+    while (posted[0] < JOBS || posted[1] < JOBS || faults.size() != 0) begin
+      for (int r = 0; r < 2; r++) begin
+        size = u_drv.ring_size(r);
+        u_axil.read_ok(ring_reg(r, OFS_CONS), value);
+        received[r] += (value[15:0] + size - last_cons[r]) % size;
+        last_cons[r] = value[15:0];
+        for (int i = faults.size() - 1; i >= 0; i--) begin
+          if (int'(faults[i].ring) == r && faults[i].position < received[r]) begin
+            void'(u_mem.mem.remove_error_ranges(1'b0, faults[i].low, faults[i].low + BEAT_BYTES));
+            faults.delete(i);
+          end
+        end
+
+        // Software keeps at most size - 1 descriptors in a ring
+        count = 0;
+        while (posted[r] < JOBS && posted[r] - received[r] < size - 1) begin
+          index = u_drv.next_index(r);
+          if ($urandom_range(5, 0) == 0) begin
+            resp = $urandom_range(1, 0) ? RESP_SLVERR : RESP_DECERR;
+            low  = u_drv.slot_address(r, index) + longint'($urandom_range(3, 0)) * BEAT_BYTES;
+            u_mem.mem.write_desc(u_drv.slot_address(r, index), desc_pack(
+                                 desc_decode_k40(32'h5A_0000 + posted[r], 0, 0)));
+            void'(u_drv.post_expected(
+                r, record_error(0, r, index, ST_FETCH_ERR, xfer_detail(XFER_DESC, resp), 0)));
+            u_drv.ring_written[r] = (index + 1) % size;
+            u_mem.mem.add_error_range(1'b0, low, low + BEAT_BYTES, resp);
+            faults.push_back('{2'(r), posted[r], low});
+          end else begin
+            void'(post_plain(r, 32'h5A_0000 + 32'h100 * r + posted[r]));
+          end
+          posted[r]++;
+          count++;
+        end
+        if (count != 0) u_drv.doorbell(r);
+      end
+      u_drv.poll(count);
+      idle($urandom_range(100, 0));
+      if (cycle - start > JOB_TIMEOUT) fail("small rings did not drain");
+    end
+    finish_jobs();
+
+    // No read runs past a ring end
+    for (int r = 0; r < 2; r++) count_slot_reads(r, 0, beats);
+    u_mem.rd_latency_min = 20;
+    u_mem.rd_latency_max = 60;
+  endtask
+
+  // ===========================================================================
+  // Full completion ring with record writes in flight
+  // ===========================================================================
+  task automatic test_cpl_full_inflight();
+    localparam int unsigned LOG2 = 3;
+    localparam int unsigned SIZE = 1 << LOG2;
+    localparam int unsigned JOBS = 100;
+    logic [31:0] value;
+    logic [31:0] prod;
+    int unsigned dec_cons;
+    int unsigned enc_cons;
+    int unsigned hw_cons = 0;
+    int unsigned ahead;
+    record_t     saved   [SIZE];
+    record_t     now;
+
+    u_mem.wr_latency_min = 150;
+    u_mem.wr_latency_max = 400;
+    u_drv.auto_ack = 1'b0;
+    start_rings(7, 7, LOG2);
+    for (int i = 0; i < JOBS; i++) void'(post_plain(i % 5 < 3 ? 0 : 1, 32'hCF_0000 + i));
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+
+    // The ring fills to size - 1 and fetching stops
+    u_drv.wait_prod(SIZE - 1, JOB_TIMEOUT);
+    idle(2000);
+    expect_reg(R_CPL_PROD, 32'(SIZE - 1), "CPL_PROD of a full ring");
+    if (u_mem.mem.read_record(u_drv.record_address(SIZE - 1)) != '0) fail("the empty slot was written");
+    expect_field(R_STATUS, STATUS_BUSY, STATUS_BUSY, "BUSY with a full ring");
+    u_axil.read_ok(R_DEC_CONS, value);
+    dec_cons = value[15:0];
+    u_axil.read_ok(R_ENC_CONS, value);
+    enc_cons = value[15:0];
+    idle(1000);
+    expect_field(R_DEC_CONS, 32'(dec_cons), 32'hFFFF, "DEC_CONS behind a full ring");
+    expect_field(R_ENC_CONS, 32'(enc_cons), 32'hFFFF, "ENC_CONS behind a full ring");
+    note($sformatf("full ring: DEC_CONS %0d, ENC_CONS %0d", dec_cons, enc_cons));
+
+    // Free a random number of slots at a time. Records that software has read
+    // but not acknowledged must not be written again.
+    while (u_drv.consumed < JOBS) begin
+      u_axil.read_ok(R_CPL_PROD, prod);
+      while (u_drv.cpl_cons != prod[15:0]) begin
+        saved[u_drv.cpl_cons] = u_mem.mem.read_record(u_drv.record_address(u_drv.cpl_cons));
+        u_drv.consume_one();
+      end
+      for (int unsigned s = hw_cons; s != u_drv.cpl_cons; s = (s + 1) % SIZE) begin
+        now = u_mem.mem.read_record(u_drv.record_address(s));
+        if (now != saved[s]) fail($sformatf("record %0d rewritten before its acknowledgement", s));
+      end
+      ahead = (u_drv.cpl_cons + SIZE - hw_cons) % SIZE;
+      if (ahead != 0 && $urandom_range(2, 0) != 0) begin
+        hw_cons = (hw_cons + $urandom_range(ahead, 1)) % SIZE;
+        u_drv.reg_write(R_CPL_CONS, 32'(hw_cons));
+      end
+      if ($urandom_range(7, 0) == 0) begin
+        u_drv.reg_write(R_CPL_CONS, 32'(SIZE + hw_cons));
+        expect_field(R_CPL_CONS, 32'(hw_cons), 32'hFFFF, "CPL_CONS beyond the ring size");
+      end
+      idle($urandom_range(300, 0));
+    end
+
+    // A consumer index ahead of CPL_PROD is ignored
+    idle(200);
+    expect_field(R_CPL_PROD, 32'(u_drv.cpl_cons), 32'hFFFF, "CPL_PROD after the last record");
+    u_drv.reg_write(R_CPL_CONS, 32'((u_drv.cpl_cons + 1) % SIZE));
+    expect_field(R_CPL_CONS, 32'(hw_cons), 32'hFFFF, "CPL_CONS ahead of CPL_PROD");
+    u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+    u_drv.auto_ack = 1'b1;
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 60;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Reset with every queue full
+  // ===========================================================================
+  // The completion ring of four fills, jobs of both rings back up and the
+  // prefetch queues fill. Under +reset_when=busy three records are freed first,
+  // so record writes, fetches and data transfers are in flight at the reset.
+  // Under +reset_when=cpl_err the write of record 1 fails and the reset comes
+  // while CPL_ERR.VALID holds completion.
+  task automatic test_reset_full_queues();
+    string           when = "full";
+    desc_t           d;
+    logic     [31:0] value;
+    int unsigned     cons      [2];
+    int unsigned     last      [2];
+    longint unsigned start;
+
+    void'($value$plusargs("reset_when=%s", when));
+    u_mem.rd_latency_min = 100;
+    u_mem.rd_latency_max = 300;
+    u_mem.wr_latency_min = 100;
+    u_mem.wr_latency_max = 300;
+    u_drv.auto_ack = 1'b0;
+    start_rings(7, 7, 2);
+    if (when == "cpl_err") begin
+      u_mem.mem.add_error_range(1'b1, CPL_RING + CPL_BYTES, CPL_RING + 2 * CPL_BYTES, RESP_DECERR);
+    end
+    d = desc_decode_long(32'h5F_0000, 4);
+    pool.attach_zero(d, 1'b0);
+    void'(submit_zero(0, d));
+    for (int i = 1; i < 100; i++) void'(post_plain(0, 32'h5F_0000 + i));
+    for (int i = 0; i < 100; i++) void'(post_plain(1, 32'h5F_1000 + i));
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    if (when == "cpl_err") begin
+      start = cycle;
+      do begin
+        u_axil.read_ok(R_CPL_ERR, value);
+        if (cycle - start > JOB_TIMEOUT) fail("the write of record 1 never failed");
+      end while (value[0] != 1'b1);
+      expect_reg(R_CPL_ERR_INDEX, 32'h1, "CPL_ERR_INDEX before the reset");
+      u_mem.mem.clear_error_ranges();
+    end else begin
+      u_drv.wait_prod(3, JOB_TIMEOUT);
+    end
+
+    // Wait until fetching has stopped on both rings
+    last = '{0, 0};
+    start = cycle;
+    forever begin
+      idle(500);
+      for (int r = 0; r < 2; r++) begin
+        u_axil.read_ok(ring_reg(r, OFS_CONS), value);
+        cons[r] = value[15:0];
+      end
+      if (cons == last) break;
+      last = cons;
+      if (cycle - start > JOB_TIMEOUT) fail("fetching never stopped behind the full ring");
+    end
+    note($sformatf("queues full: DEC_CONS %0d, ENC_CONS %0d", cons[0], cons[1]));
+
+    if (when == "busy") begin
+      u_drv.wait_records(3, JOB_TIMEOUT);
+      u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+      start = cycle;
+      while (u_mem.wr_outstanding == 0 || u_mem.rd_outstanding == 0) begin
+        @(posedge clk);
+        if (cycle - start > 20000) fail("no reads and writes in flight after freeing slots");
+      end
+      idle($urandom_range(20, 0));
+      note($sformatf("reset with %0d reads and %0d writes outstanding", u_mem.rd_outstanding,
+                     u_mem.wr_outstanding));
+    end
+    u_drv.auto_ack = 1'b1;
+    fork
+      background_reader();
+    join_none
+    idle(3);
+    reset_and_recover();
+  endtask
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
   bit background_reads;
@@ -1699,7 +2112,11 @@ module ptd_tb_tests
         "reset_idle",
         "reset_mid_half",
         "reset_mid_burst",
-        "reset_sweep"
+        "reset_sweep",
+        "fetch_ring_ctrl",
+        "cpl_full_inflight",
+        "reset_full_queues",
+        "fetch_small_rings"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -1885,6 +2302,38 @@ module ptd_tb_tests
     @(start);
     if (selected == "reset_sweep") begin
       test_reset_sweep();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "fetch_ring_ctrl") begin
+      test_fetch_ring_ctrl();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cpl_full_inflight") begin
+      test_cpl_full_inflight();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reset_full_queues") begin
+      test_reset_full_queues();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "fetch_small_rings") begin
+      test_fetch_small_rings();
       finished = 1'b1;
     end
   end
