@@ -1684,6 +1684,70 @@ module ptd_tb_tests
     u_mem.rd_latency_max = 60;
   endtask
 
+  // ENABLE is cleared in the cycle after the failing beat of a descriptor read,
+  // while the younger reads of the ring are still in flight. Whether the
+  // discarded descriptors are read again before ACTIVE clears is left open, so
+  // the test takes CONS as the boundary: exactly the descriptors below it
+  // complete while the ring is disabled, and the rest after it is enabled.
+  task automatic test_fetch_err_disable();
+    localparam int unsigned JOBS = 20;
+    localparam int unsigned FAILING = 3;
+    desc_t           d;
+    logic     [31:0] value;
+    int unsigned     stopped;
+    int unsigned     count;
+    longint unsigned low;
+    longint unsigned start;
+
+    u_mem.rd_latency_min = 300;
+    u_mem.rd_latency_max = 300;
+    start_rings(5, 4, 6);
+    d = desc_decode_long(32'hFD_0000, 4);
+    pool.attach_zero(d, 1'b1);
+    void'(submit_zero(0, d));
+    for (int i = 1; i < JOBS; i++) begin
+      if (i == FAILING) begin
+        u_mem.mem.write_desc(u_drv.slot_address(0, i), desc_pack(
+                             desc_decode_k40(32'hFD_0000 + i, 0, 0)));
+        void'(u_drv.post_expected(
+            0, record_error(0, 0, i, ST_FETCH_ERR, xfer_detail(XFER_DESC, RESP_SLVERR), 0)));
+        u_drv.ring_written[0]++;
+        low = u_drv.slot_address(0, i) + 2 * BEAT_BYTES;
+        u_mem.mem.add_error_range(1'b0, low, low + BEAT_BYTES, RESP_SLVERR);
+      end else begin
+        void'(post_plain(0, 32'hFD_0000 + i));
+      end
+    end
+    u_drv.doorbell(0);
+
+    // Disable on the failing beat
+    start = cycle;
+    forever begin
+      @(posedge clk);
+      if (u_mem.rvalid && u_mem.rready && u_mem.rid == RID_DESC && u_mem.rresp != RESP_OKAY) break;
+      if (cycle - start > JOB_TIMEOUT) fail("the descriptor beat never failed");
+    end
+    u_drv.enable_ring(0, 1'b0);
+    wait_ctrl_idle(0, JOB_TIMEOUT);
+    u_axil.read_ok(R_DEC_CONS, value);
+    stopped = value[15:0];
+    note($sformatf("ring disabled after the failing beat with DEC_CONS %0d", stopped));
+    if (stopped <= FAILING) fail($sformatf("DEC_CONS %0d does not pass the failed descriptor", stopped));
+
+    // Only the descriptors below CONS complete while the ring is disabled
+    u_drv.wait_records(stopped, JOB_TIMEOUT);
+    idle(3000);
+    u_drv.poll(count);
+    if (count != 0) fail($sformatf("%0d jobs at or above DEC_CONS completed while disabled", count));
+    expect_field(R_DEC_CONS, 32'(stopped), 32'hFFFF, "DEC_CONS while disabled");
+
+    // The rest is read once the ring is enabled again
+    u_drv.enable_ring(0, 1'b1);
+    finish_jobs();
+    u_mem.rd_latency_min = 20;
+    u_mem.rd_latency_max = 60;
+  endtask
+
   // Rings of four and two slots are kept as full as software may keep them,
   // with random read latency. One descriptor in six gets an error on one of
   // its beats, which stays until CONS has passed that descriptor.
@@ -2116,7 +2180,8 @@ module ptd_tb_tests
         "fetch_ring_ctrl",
         "cpl_full_inflight",
         "reset_full_queues",
-        "fetch_small_rings"
+        "fetch_small_rings",
+        "fetch_err_disable"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -2334,6 +2399,14 @@ module ptd_tb_tests
     @(start);
     if (selected == "fetch_small_rings") begin
       test_fetch_small_rings();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "fetch_err_disable") begin
+      test_fetch_err_disable();
       finished = 1'b1;
     end
   end
