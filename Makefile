@@ -8,6 +8,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 JOBS      ?= $(shell nproc)
+COVERAGE  ?= 0
 
 # Yosys abc can hang with a long TMPDIR
 export TMPDIR := /tmp
@@ -30,7 +31,10 @@ VSIM_RUN   := +verilator+rand+reset+2
 
 all: ci
 
-ci: lint test elab
+# The tests of ci carry the coverage instrumentation, so each runs once and
+# the coverage report reads the data those runs leave
+ci: override COVERAGE := 1
+ci: lint test elab coverage formal mutants
 
 # =============================================================================
 # Lint
@@ -80,9 +84,11 @@ include dv/gl/gl.mk
 include dv/cov/cov.mk
 include dv/mutants/mutants.mk
 
+# COVERAGE=1 builds and runs the same targets under $(BUILD)/cov with coverage
 test:
 	@mkdir -p $(BUILD)
-	@scripts/run_tests.sh $(BUILD)/test_summary.txt $(JOBS) $(TESTS)
+	@$(if $(filter 1,$(COVERAGE)),$(MAKE) --no-print-directory coverage-test, \
+	  scripts/run_tests.sh $(BUILD)/test_summary.txt $(JOBS) $(TESTS))
 
 test-regs:
 	mkdir -p $(BUILD)/regs

@@ -10,7 +10,7 @@ conditional operator) and the case-item line points of the same files. A
 point is identified by file, line, column and kind, so the instances of a
 module and the builds that contain it share one point. Cover points are the
 cover properties of dv/cov, named by module and label without the instance
-path. The run fails on any test failure, stray or missing data, unparsed
+path. The run fails on any test failure, missing or stray data, unparsed
 line, stale exclusion, cover point missing from the test plan or not hit, and
 on figures below the targets.
 """
@@ -125,6 +125,10 @@ def main():
     parser.add_argument("--summary", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--top-list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--no-rtl", default="")
+    parser.add_argument("--stops", default="")
     args = parser.parse_args()
     errors = []
     global BUILD_NAME
@@ -147,29 +151,56 @@ def main():
     if os.path.exists("coverage.dat"):
         fail(errors, "coverage.dat in the working directory, a run wrote no named file")
 
-    # Data files
+    known = set()
+    if os.path.exists(args.known):
+        with open(args.known) as handle:
+            for line in handle:
+                words = line.split()
+                if words and not words[0].startswith("#"):
+                    known.add(words[0])
+    no_rtl = set(args.no_rtl.split())
+    stops = {stop.replace(":", " ", 1) for stop in args.stops.split()}
+
+    # Data files. An empty file is a run that stopped before writing its data,
+    # which only the listed checker runs and known failures may do.
     data_files = []
     contributed = set()
-    stopped = []
     labels = {}
     for path in sorted(glob.glob(os.path.join(args.data, "run_*.dat"))):
         command_path = path[:-4] + ".cmd"
         command = open(command_path).read().strip() if os.path.exists(command_path) else ""
         if not command:
             fail(errors, f"{path}: no command line beside the data")
+            continue
+        label = run_label(command)
         if os.path.getsize(path) == 0:
-            stopped.append(command)
+            if label in stops:
+                print(f"stopped as expected, no data: {label}")
+            elif label.split()[-1] in known:
+                print(f"known failure stopped, no data: {label}")
+            else:
+                fail(errors, f"{label}: run stopped without writing its data")
             continue
         data_files.append(path)
         contributed.add(target_of(command))
-        labels[path] = run_label(command)
+        labels[path] = label
     for target in targets:
-        if target not in contributed:
+        if target not in contributed and target not in no_rtl:
             fail(errors, f"{target}: no coverage data")
+
+    # Every top-level run of the list leaves its own data
+    if "test-top" in targets:
+        top_runs = []
+        with open(args.top_list) as handle:
+            for line in handle:
+                words = line.split()
+                if words and not words[0].startswith("#"):
+                    top_runs.append(words[0])
+        seen = set(labels.values())
+        for name in top_runs:
+            if f"test-top {name}" not in seen and name not in known:
+                fail(errors, f"test-top {name}: no coverage data")
     print(f"runs with data: {len(data_files)}")
-    print(f"runs stopped before writing data (expected stops of passing targets): {len(stopped)}")
-    for command in stopped:
-        print(f"  {command}")
     if not data_files:
         fail(errors, "no coverage data")
         return 1

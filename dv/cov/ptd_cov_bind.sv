@@ -73,3 +73,48 @@ bind ptd_iter_ctrl ptd_cov_iter u_cov_iter (
     .rst_n(rst_n),
     .state(state)
 );
+
+bind ptd_jq_fetch ptd_cov_fetch #(
+    .COUNT_BITS($bits(issue_count)),
+    .FILL_BITS ($bits(fill))
+) u_cov_fetch (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .issue      (issue),
+    .issue_count(issue_count),
+    .fill       (fill),
+    .fail       (fail)
+);
+
+bind ptd_jq_complete ptd_cov_cpl #(
+    .BURST_BITS ($bits(burst)),
+    .FLIGHT_BITS($bits(in_flight))
+) u_cov_cpl (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .start    (start),
+    .burst    (burst),
+    .in_flight(in_flight),
+    .rsp_take (rsp_take),
+    .rsp_err  (cpl_wr.rsp_err)
+);
+
+bind ptd_dma_rd_client ptd_cov_dma #(
+    .WRITE    (1'b0),
+    .USED_BITS($bits(used_q))
+) u_cov_dma (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .used (used_q),
+    .error(beat_valid && beat_mark)
+);
+
+bind ptd_dma_wr_client ptd_cov_dma #(
+    .WRITE    (1'b1),
+    .USED_BITS($bits(used_q))
+) u_cov_dma (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .used (used_q),
+    .error(resp_valid && resp_code[1] && !slot_failed_q[resp_slot])
+);

@@ -22,3 +22,4 @@ bind tb_jq_check ptd_cov_hook u_cov_hook ();
 bind ptd_perm_tb ptd_cov_hook u_cov_hook ();
 bind ptd_siso_engine_tb ptd_cov_hook u_cov_hook ();
 bind ptd_ram_tb ptd_cov_hook u_cov_hook ();
+bind ptd_regs_dump ptd_cov_hook u_cov_hook ();
