@@ -87,8 +87,8 @@ include dv/mutants/mutants.mk
 # COVERAGE=1 builds and runs the same targets under $(BUILD)/cov with coverage
 test:
 	@mkdir -p $(BUILD)
-	@$(if $(filter 1,$(COVERAGE)),$(MAKE) --no-print-directory coverage-test, \
-	  scripts/run_tests.sh $(BUILD)/test_summary.txt $(JOBS) $(TESTS))
+	@$(if $(filter 1,$(COVERAGE)),,scripts/run_tests.sh $(BUILD)/test_summary.txt $(JOBS) $(TESTS))
+	@$(if $(filter 1,$(COVERAGE)),$(MAKE) --no-print-directory coverage-test)
 
 test-regs:
 	mkdir -p $(BUILD)/regs
