@@ -17,8 +17,9 @@ from the interface specification, never from the design. Bound checker
 modules in ``rtl/chk`` hold the concurrent assertions and stay on in every
 run.
 
-The test targets are listed below. Each runs in ``make test``, and
-``make coverage`` runs them again with coverage instrumentation.
+The test targets are listed below. Each runs in ``make test``. With
+``COVERAGE=1``, which ``make ci`` sets, the same targets are built with
+coverage instrumentation and each test still runs once.
 
 ==============  ================================================================
 Target          Testbench and runs
@@ -42,18 +43,23 @@ Target          Testbench and runs
 2.1 Method
 ----------
 
-``make coverage`` builds every unit and top-level testbench again under
+``make test COVERAGE=1`` builds every unit and top-level testbench under
 ``build/cov`` with Verilator ``--coverage-line --coverage-user`` and runs the
-test lists of ``make test`` unchanged, in parallel. Each run writes its own
-data file, named at the start of the run by ``dv/cov/ptd_cov_file.cpp``
-through a small module bound into each testbench top. The data files are
-merged with ``verilator_coverage`` and checked by ``dv/cov/cov_report.py``,
-which also writes the annotated sources to ``build/cov/annotate``.
+test lists of ``make test`` unchanged, in parallel. ``make ci`` sets
+``COVERAGE=1``, so its tests leave the data that its coverage report reads,
+and ``make coverage`` alone runs the instrumented tests and then the report.
+Each run writes its own data file, named at the start of the run by
+``dv/cov/ptd_cov_file.cpp`` through a small module bound into each testbench
+top. The data files are merged with ``verilator_coverage`` and checked by
+``dv/cov/cov_report.py``, which also writes the annotated sources to
+``build/cov/annotate``. The old data is removed before the runs start, so the
+report never reads a previous run.
 
 Only the files ``rtl/*.sv`` are counted. Bound checkers (``rtl/chk``), the
-ASAP7 macro glue (``rtl/asap7``), the macro models and the testbench are not.
-Code of a build option counts in the build that contains it, so the default
-and the minimal build together cover both sides of each option.
+ASAP7 macro glue (``rtl/asap7``), the macro models, the cover modules and the
+testbench are not. Code of a build option counts in the build that contains
+it, so the default and the minimal build together cover both sides of each
+option.
 
 The figures are computed from the Verilator coverage points as follows:
 
@@ -69,30 +75,46 @@ A point is identified by file, line, column and kind. The instances of a
 module, its parameterizations and the builds that contain it share one point,
 which counts as reached when any of them reached it.
 
-The target fails when a test target fails (a run listed in
-``dv/tests/known_fail.txt`` counts as it does in ``make test``), when a
-target leaves no data, when a run leaves a ``coverage.dat`` of its own or a
-data file without its command line, when a data line cannot be parsed, when
-an exclusion matches no point, when a cover point is not hit or is missing
-from this plan or from the data, and when line or branch coverage is below
-90%. A run that stops on an assertion writes no data. Only the bound-checker
-runs of ``test-siso`` stop this way, and they are listed in the report.
+The report fails in each of the following cases:
+
+* a test target fails (a run listed in ``dv/tests/known_fail.txt`` counts as
+  it does in ``make test``),
+* a target that simulates RTL, or a run of ``dv/tests/top_tests.txt``, leaves
+  no data,
+* a run stops without writing its data, except the two bound-checker runs of
+  ``test-siso`` that must stop and the runs of ``known_fail.txt``,
+* a run leaves a ``coverage.dat`` of its own or a data file without its
+  command line,
+* a data line cannot be parsed or an exclusion matches no point,
+* a cover point is not hit, or is missing from this plan or from the data,
+* line or branch coverage is below 90%.
 
 2.2 Results
 -----------
 
-The results below were measured by ``make coverage``.
+The figures of the current design have not yet been measured to the end.
+In the ``make coverage`` run with ``JOBS=2`` and ``TOP_JOBS=2`` on a shared
+machine, every unit target except ``test-jq`` passed and left its data,
+``test-jq`` failed when its C++ compile ran out of memory, and the top-level
+builds had not finished after 90 minutes. The results below count only the
+unit data, so they cover the files that the unit testbenches contain and none
+of the job queue or top-level points.
 
-==========================  ====================================  ==============
-Quantity                    Result                                Target
-==========================  ====================================  ==============
-Line coverage               892 of 915 points, 97.49%             at least 90%
-Branch coverage             1585 of 1617 points, 98.02%           at least 90%
-Cover points hit            81 of 81                              all
-Excluded points             0
-Runs with data              130
-Wall time, JOBS=2           3289 s on a shared machine            about 10 min
-==========================  ====================================  ==============
+==================================  ==================================  ==============
+Quantity                            Result                              Target
+==================================  ==================================  ==============
+Line coverage, unit targets         779 of 801 points, 97.25%           at least 90%
+Branch coverage, unit targets       1370 of 1402 points, 97.72%         at least 90%
+Cover points hit, unit targets      6 of 12 in the unit data            all
+Excluded points                     0
+Runs with data                      66 unit runs
+make test with coverage, JOBS=2     more than 90 min, not finished      make ci 30 min
+make test without coverage          not measured
+==================================  ==================================  ==============
+
+The six points not hit in the unit data are the reset points of
+``ptd_cov_iter``, which only the top-level runs ``reset_idle``,
+``reset_mid_half`` and ``reset_sweep`` reach.
 
 3. Cover points
 ===============
@@ -104,103 +126,111 @@ module and the property label without the instance path. Every point is
 written out on its own, because Verilator merges the points of the
 iterations of a generate loop into one. Points on completion records
 decode the record as it is handed to the AXI4 manager. Points on jobs count
-decode jobs that completed with status OK. The last column names a run that
+decode jobs that completed with status OK. The points of ``ptd_cov_fetch``,
+``ptd_cov_cpl`` and ``ptd_cov_dma`` watch the descriptor read-ahead, the
+record writes and the transfer queue of each DMA client. The last column names a run that
 hits the point, as the report of ``make coverage`` lists them.
 
-=========================================  ==============================================================  ============================
-Cover point                                Condition                                                       Hit by
-=========================================  ==============================================================  ============================
-``ptd_cov_top.c_status_ok``                Record with status 0 (OK)                                       top backtoback
-``ptd_cov_top.c_status_bad_field``         Record with status 1 (BAD_FIELD)                                top bad_db
-``ptd_cov_top.c_status_unsupported``       Record with status 2 (UNSUPPORTED)                              top badparam_reduced
-``ptd_cov_top.c_status_bad_table``         Record with status 3 (BAD_TABLE)                                top job_errors
-``ptd_cov_top.c_status_dma_err``           Record with status 4 (DMA_ERR)                                  top dma_err_harq_wb
-``ptd_cov_top.c_status_fetch_err``         Record with status 5 (FETCH_ERR)                                top fetch_err
-``ptd_cov_top.c_bad_field_op``             BAD_FIELD with field 1 (OP)                                     top badparam
-``ptd_cov_top.c_bad_field_k``              BAD_FIELD with field 2 (K)                                      top bad_db
-``ptd_cov_top.c_bad_field_windows``        BAD_FIELD with field 3 (WINDOWS)                                top badparam
-``ptd_cov_top.c_bad_field_memory``         BAD_FIELD with field 4 (MEMORY)                                 top badparam
-``ptd_cov_top.c_bad_field_poly_fb``        BAD_FIELD with field 5 (POLY_FB)                                top badparam
-``ptd_cov_top.c_bad_field_poly_ff``        BAD_FIELD with field 6 (POLY_FF)                                top badparam
-``ptd_cov_top.c_bad_field_qpp``            BAD_FIELD with field 8 (QPP)                                    top badparam
-``ptd_cov_top.c_bad_field_e``              BAD_FIELD with field 9 (E)                                      top badparam
-``ptd_cov_top.c_bad_field_k0``             BAD_FIELD with field 10 (K0)                                    top badparam
-``ptd_cov_top.c_bad_field_mask``           BAD_FIELD with field 11 (MASK)                                  top badparam
-``ptd_cov_top.c_bad_field_harq_mode``      BAD_FIELD with field 12 (HARQ_MODE)                             top badparam
-``ptd_cov_top.c_bad_field_in_shift``       BAD_FIELD with field 14 (IN_SHIFT)                              top badparam
-``ptd_cov_top.c_bad_field_half_limit``     BAD_FIELD with field 15 (HALF_LIMIT)                            top badparam
-``ptd_cov_top.c_bad_field_min_half``       BAD_FIELD with field 16 (MIN_HALF)                              top badparam
-``ptd_cov_top.c_bad_field_crc``            BAD_FIELD with field 17 (CRC)                                   top badparam
-``ptd_cov_top.c_bad_field_scale``          BAD_FIELD with field 18 (SCALE)                                 top badparam
-``ptd_cov_top.c_bad_field_addr``           BAD_FIELD with field 19 (ADDR)                                  top badparam
-``ptd_cov_top.c_unsupported_op``           UNSUPPORTED with field 1 (OP)                                   top badparam_reduced
-``ptd_cov_top.c_unsupported_ilv_mode``     UNSUPPORTED with field 7 (ILV_MODE)                             top badparam_reduced
-``ptd_cov_top.c_unsupported_harq_mode``    UNSUPPORTED with field 12 (HARQ_MODE)                           top badparam_reduced
-``ptd_cov_top.c_unsupported_soft_out``     UNSUPPORTED with field 13 (SOFT_OUT)                            top badparam_reduced
-``ptd_cov_top.c_dma_err_input``            DMA_ERR on transfer 1 (input LLR read)                          top dma_err_input
-``ptd_cov_top.c_dma_err_harq_read``        DMA_ERR on transfer 2 (HARQ read)                               top dma_err_input
-``ptd_cov_top.c_dma_err_table``            DMA_ERR on transfer 3 (table read)                              top dma_err_input
-``ptd_cov_top.c_dma_err_encoder_input``    DMA_ERR on transfer 4 (encoder input read)                      top dma_err_input
-``ptd_cov_top.c_dma_err_harq_write``       DMA_ERR on transfer 8 (HARQ write-back)                         top dma_err_harq_wb
-``ptd_cov_top.c_dma_err_hard``             DMA_ERR on transfer 9 (hard-decision write)                     top dma_err_input
-``ptd_cov_top.c_dma_err_soft``             DMA_ERR on transfer 10 (soft-output write)                      top dma_err_input
-``ptd_cov_top.c_dma_err_encoder_output``   DMA_ERR on transfer 11 (encoder output write)                   top dma_err_input
-``ptd_cov_top.c_fetch_err_descriptor``     FETCH_ERR on transfer 0 (descriptor fetch)                      top fetch_err
-``ptd_cov_top.c_stop_limit``               Decode record OK, stop reason 0 (half-iteration limit reached)  top backtoback
-``ptd_cov_top.c_stop_crc``                 Decode record OK, stop reason 1 (early stop by CRC)             top dec_zero
-``ptd_cov_top.c_stop_stability``           Decode record OK, stop reason 2 (early stop by stability)       top dec_zero
-``ptd_cov_top.c_minimal_build``            Decode record OK in the build without the four options          top badparam_reduced
-``ptd_cov_top.c_read_err_descriptor``      Error response on read ID 0 (descriptor fetch)                  top fetch_err
-``ptd_cov_top.c_read_err_input``           Error response on read ID 1 (input LLRs)                        top dma_err_input
-``ptd_cov_top.c_read_err_harq``            Error response on read ID 2 (HARQ read)                         top dma_err_input
-``ptd_cov_top.c_read_err_table``           Error response on read ID 3 (interleaver table)                 top dma_err_input
-``ptd_cov_top.c_read_err_encoder``         Error response on read ID 4 (encoder input)                     top dma_err_input
-``ptd_cov_top.c_write_err_harq``           Error response on write ID 0 (HARQ write-back)                  top dma_err_harq_wb
-``ptd_cov_top.c_write_err_hard``           Error response on write ID 1 (hard decisions)                   top dma_err_input
-``ptd_cov_top.c_write_err_soft``           Error response on write ID 2 (soft output)                      top dma_err_input
-``ptd_cov_top.c_write_err_record``         Error response on write ID 3 (completion records)               top cpl_retry_count
-``ptd_cov_top.c_write_err_encoder``        Error response on write ID 4 (encoder output)                   top dma_err_input
-``ptd_cov_top.c_irq_count``                IRQ_STATUS.COUNT set                                            top bad_db
-``ptd_cov_top.c_irq_timer``                IRQ_STATUS.TIMER set                                            top irq_preempt
-``ptd_cov_top.c_irq_error``                IRQ_STATUS.ERROR set                                            top bad_db
-``ptd_cov_top.c_irq_cpl_write``            IRQ_STATUS.CPL_WRITE set                                        top cpl_retry_count
-``ptd_cov_top.c_cpl_full_stall``           Completion ring full with a finished job waiting                top cpl_full_2
-``ptd_cov_top.c_windows_1``                Decode job with M = 1                                           top backtoback
-``ptd_cov_top.c_windows_2``                Decode job with M = 2                                           top backtoback
-``ptd_cov_top.c_windows_4``                Decode job with M = 4                                           top backtoback
-``ptd_cov_top.c_windows_8``                Decode job with M = 8                                           top backtoback
-``ptd_cov_check.c_auto_windows_8``         WINDOWS 0 chosen as 8 (16 divides K)                            jq
-``ptd_cov_check.c_auto_windows_4``         WINDOWS 0 chosen as 4                                           jq
-``ptd_cov_top.c_memory_2``                 Decode job with memory 2                                        top backtoback
-``ptd_cov_top.c_memory_3``                 Decode job with memory 3                                        top backtoback
-``ptd_cov_top.c_k_40``                     Decode job with K = 40                                          top backtoback
-``ptd_cov_top.c_k_6144``                   Decode job with K = 6,144                                       top backtoback
-``ptd_cov_top.c_period_1``                 Decode job with PUNCT_PERIOD 1                                  top backtoback
-``ptd_cov_top.c_period_32``                Decode job with PUNCT_PERIOD 32                                 top badparam
-``ptd_cov_top.c_repetition_2_wraps``       Decode job with E > 2T (two or more wraps)                      top badparam
-``ptd_cov_top.c_harq_off``                 Decode job with HARQ off                                        top backtoback
-``ptd_cov_top.c_harq_store``               Decode job with HARQ store                                      top dec_zero
-``ptd_cov_top.c_harq_combine``             Decode job with HARQ combine                                    top dec_zero
-``ptd_cov_perm.c_table_read_queue_full``   Table mode, every read lane of a beat queued, some blocked      perm rate
-``ptd_cov_perm.c_table_read_stall``        Table mode, next read beat stalled by conflicts                 perm rate
-``ptd_cov_perm.c_table_write_queue_full``  Table mode, every write lane of a beat queued, some blocked     perm rate
-``ptd_cov_perm.c_table_write_stall``       Table mode, write beat stalled (array waits)                    perm reset
-``ptd_cov_iter.c_reset_idle``              Reset in iteration-control state IDLE                           top reset_idle
-``ptd_cov_iter.c_reset_start``             Reset in iteration-control state START                          top reset_sweep
-``ptd_cov_iter.c_reset_run``               Reset in iteration-control state RUN                            top reset_mid_half
-``ptd_cov_iter.c_reset_drain``             Reset in iteration-control state DRAIN                          top reset_sweep
-``ptd_cov_iter.c_reset_check``             Reset in iteration-control state CHECK                          top reset_sweep
-``ptd_cov_iter.c_reset_finish``            Reset in iteration-control state FINISH                         top reset_sweep
-=========================================  ==============================================================  ============================
+===========================================  ==============================================================  ============================
+Cover point                                  Condition                                                       Hit by
+===========================================  ==============================================================  ============================
+``ptd_cov_top.c_status_ok``                  Record with status 0 (OK)                                       top backtoback
+``ptd_cov_top.c_status_bad_field``           Record with status 1 (BAD_FIELD)                                top bad_db
+``ptd_cov_top.c_status_unsupported``         Record with status 2 (UNSUPPORTED)                              top badparam_reduced
+``ptd_cov_top.c_status_bad_table``           Record with status 3 (BAD_TABLE)                                top job_errors
+``ptd_cov_top.c_status_dma_err``             Record with status 4 (DMA_ERR)                                  top dma_err_harq_wb
+``ptd_cov_top.c_status_fetch_err``           Record with status 5 (FETCH_ERR)                                top fetch_err
+``ptd_cov_top.c_bad_field_op``               BAD_FIELD with field 1 (OP)                                     top badparam
+``ptd_cov_top.c_bad_field_k``                BAD_FIELD with field 2 (K)                                      top bad_db
+``ptd_cov_top.c_bad_field_windows``          BAD_FIELD with field 3 (WINDOWS)                                top badparam
+``ptd_cov_top.c_bad_field_memory``           BAD_FIELD with field 4 (MEMORY)                                 top badparam
+``ptd_cov_top.c_bad_field_poly_fb``          BAD_FIELD with field 5 (POLY_FB)                                top badparam
+``ptd_cov_top.c_bad_field_poly_ff``          BAD_FIELD with field 6 (POLY_FF)                                top badparam
+``ptd_cov_top.c_bad_field_qpp``              BAD_FIELD with field 8 (QPP)                                    top badparam
+``ptd_cov_top.c_bad_field_e``                BAD_FIELD with field 9 (E)                                      top badparam
+``ptd_cov_top.c_bad_field_k0``               BAD_FIELD with field 10 (K0)                                    top badparam
+``ptd_cov_top.c_bad_field_mask``             BAD_FIELD with field 11 (MASK)                                  top badparam
+``ptd_cov_top.c_bad_field_harq_mode``        BAD_FIELD with field 12 (HARQ_MODE)                             top badparam
+``ptd_cov_top.c_bad_field_in_shift``         BAD_FIELD with field 14 (IN_SHIFT)                              top badparam
+``ptd_cov_top.c_bad_field_half_limit``       BAD_FIELD with field 15 (HALF_LIMIT)                            top badparam
+``ptd_cov_top.c_bad_field_min_half``         BAD_FIELD with field 16 (MIN_HALF)                              top badparam
+``ptd_cov_top.c_bad_field_crc``              BAD_FIELD with field 17 (CRC)                                   top badparam
+``ptd_cov_top.c_bad_field_scale``            BAD_FIELD with field 18 (SCALE)                                 top badparam
+``ptd_cov_top.c_bad_field_addr``             BAD_FIELD with field 19 (ADDR)                                  top badparam
+``ptd_cov_top.c_unsupported_op``             UNSUPPORTED with field 1 (OP)                                   top badparam_reduced
+``ptd_cov_top.c_unsupported_ilv_mode``       UNSUPPORTED with field 7 (ILV_MODE)                             top badparam_reduced
+``ptd_cov_top.c_unsupported_harq_mode``      UNSUPPORTED with field 12 (HARQ_MODE)                           top badparam_reduced
+``ptd_cov_top.c_unsupported_soft_out``       UNSUPPORTED with field 13 (SOFT_OUT)                            top badparam_reduced
+``ptd_cov_top.c_dma_err_input``              DMA_ERR on transfer 1 (input LLR read)                          top dma_err_input
+``ptd_cov_top.c_dma_err_harq_read``          DMA_ERR on transfer 2 (HARQ read)                               top dma_err_input
+``ptd_cov_top.c_dma_err_table``              DMA_ERR on transfer 3 (table read)                              top dma_err_input
+``ptd_cov_top.c_dma_err_encoder_input``      DMA_ERR on transfer 4 (encoder input read)                      top dma_err_input
+``ptd_cov_top.c_dma_err_harq_write``         DMA_ERR on transfer 8 (HARQ write-back)                         top dma_err_harq_wb
+``ptd_cov_top.c_dma_err_hard``               DMA_ERR on transfer 9 (hard-decision write)                     top dma_err_input
+``ptd_cov_top.c_dma_err_soft``               DMA_ERR on transfer 10 (soft-output write)                      top dma_err_input
+``ptd_cov_top.c_dma_err_encoder_output``     DMA_ERR on transfer 11 (encoder output write)                   top dma_err_input
+``ptd_cov_top.c_fetch_err_descriptor``       FETCH_ERR on transfer 0 (descriptor fetch)                      top fetch_err
+``ptd_cov_top.c_stop_limit``                 Decode record OK, stop reason 0 (half-iteration limit reached)  top backtoback
+``ptd_cov_top.c_stop_crc``                   Decode record OK, stop reason 1 (early stop by CRC)             top dec_zero
+``ptd_cov_top.c_stop_stability``             Decode record OK, stop reason 2 (early stop by stability)       top dec_zero
+``ptd_cov_top.c_minimal_build``              Decode record OK in the build without the four options          top badparam_reduced
+``ptd_cov_top.c_read_err_descriptor``        Error response on read ID 0 (descriptor fetch)                  top fetch_err
+``ptd_cov_top.c_read_err_input``             Error response on read ID 1 (input LLRs)                        top dma_err_input
+``ptd_cov_top.c_read_err_harq``              Error response on read ID 2 (HARQ read)                         top dma_err_input
+``ptd_cov_top.c_read_err_table``             Error response on read ID 3 (interleaver table)                 top dma_err_input
+``ptd_cov_top.c_read_err_encoder``           Error response on read ID 4 (encoder input)                     top dma_err_input
+``ptd_cov_top.c_write_err_harq``             Error response on write ID 0 (HARQ write-back)                  top dma_err_harq_wb
+``ptd_cov_top.c_write_err_hard``             Error response on write ID 1 (hard decisions)                   top dma_err_input
+``ptd_cov_top.c_write_err_soft``             Error response on write ID 2 (soft output)                      top dma_err_input
+``ptd_cov_top.c_write_err_record``           Error response on write ID 3 (completion records)               top cpl_retry_count
+``ptd_cov_top.c_write_err_encoder``          Error response on write ID 4 (encoder output)                   top dma_err_input
+``ptd_cov_top.c_irq_count``                  IRQ_STATUS.COUNT set                                            top bad_db
+``ptd_cov_top.c_irq_timer``                  IRQ_STATUS.TIMER set                                            top irq_preempt
+``ptd_cov_top.c_irq_error``                  IRQ_STATUS.ERROR set                                            top bad_db
+``ptd_cov_top.c_irq_cpl_write``              IRQ_STATUS.CPL_WRITE set                                        top cpl_retry_count
+``ptd_cov_top.c_cpl_full_stall``             Completion ring full with a finished job waiting                top cpl_full_2
+``ptd_cov_top.c_windows_1``                  Decode job with M = 1                                           top backtoback
+``ptd_cov_top.c_windows_2``                  Decode job with M = 2                                           top backtoback
+``ptd_cov_top.c_windows_4``                  Decode job with M = 4                                           top backtoback
+``ptd_cov_top.c_windows_8``                  Decode job with M = 8                                           top backtoback
+``ptd_cov_check.c_auto_windows_8``           WINDOWS 0 chosen as 8 (16 divides K)                            jq
+``ptd_cov_check.c_auto_windows_4``           WINDOWS 0 chosen as 4                                           jq
+``ptd_cov_top.c_memory_2``                   Decode job with memory 2                                        top backtoback
+``ptd_cov_top.c_memory_3``                   Decode job with memory 3                                        top backtoback
+``ptd_cov_top.c_k_40``                       Decode job with K = 40                                          top backtoback
+``ptd_cov_top.c_k_6144``                     Decode job with K = 6,144                                       top backtoback
+``ptd_cov_top.c_period_1``                   Decode job with PUNCT_PERIOD 1                                  top backtoback
+``ptd_cov_top.c_period_32``                  Decode job with PUNCT_PERIOD 32                                 top badparam
+``ptd_cov_top.c_repetition_2_wraps``         Decode job with E > 2T (two or more wraps)                      top badparam
+``ptd_cov_top.c_harq_off``                   Decode job with HARQ off                                        top backtoback
+``ptd_cov_top.c_harq_store``                 Decode job with HARQ store                                      top dec_zero
+``ptd_cov_top.c_harq_combine``               Decode job with HARQ combine                                    top dec_zero
+``ptd_cov_perm.c_table_read_queue_full``     Table mode, every read lane of a beat queued, some blocked      perm rate
+``ptd_cov_perm.c_table_read_stall``          Table mode, next read beat stalled by conflicts                 perm rate
+``ptd_cov_perm.c_table_write_queue_full``    Table mode, every write lane of a beat queued, some blocked     perm rate
+``ptd_cov_perm.c_table_write_stall``         Table mode, write beat stalled (array waits)                    perm reset
+``ptd_cov_iter.c_reset_idle``                Reset in iteration-control state IDLE                           top reset_idle
+``ptd_cov_iter.c_reset_start``               Reset in iteration-control state START                          top reset_sweep
+``ptd_cov_iter.c_reset_run``                 Reset in iteration-control state RUN                            top reset_mid_half
+``ptd_cov_iter.c_reset_drain``               Reset in iteration-control state DRAIN                          top reset_sweep
+``ptd_cov_iter.c_reset_check``               Reset in iteration-control state CHECK                          top reset_sweep
+``ptd_cov_iter.c_reset_finish``              Reset in iteration-control state FINISH                         top reset_sweep
+``ptd_cov_fetch.c_fetch_several_descs``      One descriptor read fetches two or more descriptors             not yet measured
+``ptd_cov_fetch.c_fetch_reads_in_flight``    Two or more descriptor reads in flight                          not yet measured
+``ptd_cov_fetch.c_fetch_error_read_queued``  Descriptor read fails with a further read in flight             not yet measured
+``ptd_cov_cpl.c_cpl_several_records``        One record write carries two or more records                    not yet measured
+``ptd_cov_cpl.c_cpl_writes_in_flight``       Two or more record writes in flight                             not yet measured
+``ptd_cov_cpl.c_cpl_error_write_queued``     Record write fails with a further write in flight               not yet measured
+``ptd_cov_dma.c_read_error_queued``          First error of a read transfer, another transfer held           dma amber
+``ptd_cov_dma.c_write_error_queued``         First error of a write transfer, another transfer held          dma amber
+===========================================  ==============================================================  ============================
 
 4. Exclusions
 =============
 
 Excluded points are listed in ``dv/cov/exclusions.txt``, one source line each
-with its reason. The table below gives them.
-
-No point is excluded. The file holds only its header, and the report lists
-every row it applies with its reason.
+with its reason, and the report prints every row it applies. No point is
+excluded, so the file holds only its header.
 
 5. Tests added for coverage
 ===========================
