@@ -92,29 +92,27 @@ The report fails in each of the following cases:
 2.2 Results
 -----------
 
-The figures of the current design have not yet been measured to the end.
-In the ``make coverage`` run with ``JOBS=2`` and ``TOP_JOBS=2`` on a shared
-machine, every unit target except ``test-jq`` passed and left its data,
-``test-jq`` failed when its C++ compile ran out of memory, and the top-level
-builds had not finished after 90 minutes. The results below count only the
-unit data, so they cover the files that the unit testbenches contain and none
-of the job queue or top-level points.
+The results below were measured by ``make coverage`` with ``JOBS=2`` and
+``TOP_JOBS=2`` on a shared machine under heavy load. ``test-jq`` failed in
+that run because its C++ compile ran out of memory, so the figures hold no
+data of the job-queue unit testbench, and the report fails on that target
+and on the one point below that was not hit.
 
 ==================================  ==================================  ==============
 Quantity                            Result                              Target
 ==================================  ==================================  ==============
-Line coverage, unit targets         779 of 801 points, 97.25%           at least 90%
-Branch coverage, unit targets       1370 of 1402 points, 97.72%         at least 90%
-Cover points hit, unit targets      6 of 12 in the unit data            all
+Line coverage                       916 of 939 points, 97.55%           at least 90%
+Branch coverage                     1665 of 1696 points, 98.17%         at least 90%
+Cover points hit                    88 of 89                            all
 Excluded points                     0
-Runs with data                      66 unit runs
-make test with coverage, JOBS=2     more than 90 min, not finished      make ci 30 min
+Runs with data                      163
+make test with coverage, JOBS=2     6318 s
 make test without coverage          not measured
 ==================================  ==================================  ==============
 
-The six points not hit in the unit data are the reset points of
-``ptd_cov_iter``, which only the top-level runs ``reset_idle``,
-``reset_mid_half`` and ``reset_sweep`` reach.
+``ptd_cov_cpl.c_cpl_error_write_queued`` was not hit by the top-level runs.
+The job-queue test fails the first record write that carries several
+records, which can reach it, but its data is missing from this run.
 
 3. Cover points
 ===============
@@ -215,12 +213,12 @@ Cover point                                  Condition                          
 ``ptd_cov_iter.c_reset_drain``               Reset in iteration-control state DRAIN                          top reset_sweep
 ``ptd_cov_iter.c_reset_check``               Reset in iteration-control state CHECK                          top reset_sweep
 ``ptd_cov_iter.c_reset_finish``              Reset in iteration-control state FINISH                         top reset_sweep
-``ptd_cov_fetch.c_fetch_several_descs``      One descriptor read fetches two or more descriptors             not yet measured
-``ptd_cov_fetch.c_fetch_reads_in_flight``    Two or more descriptor reads in flight                          not yet measured
-``ptd_cov_fetch.c_fetch_error_read_queued``  Descriptor read fails with a further read in flight             not yet measured
-``ptd_cov_cpl.c_cpl_several_records``        One record write carries two or more records                    not yet measured
-``ptd_cov_cpl.c_cpl_writes_in_flight``       Two or more record writes in flight                             not yet measured
-``ptd_cov_cpl.c_cpl_error_write_queued``     Record write fails with a further write in flight               not yet measured
+``ptd_cov_fetch.c_fetch_several_descs``      One descriptor read fetches two or more descriptors             top backtoback
+``ptd_cov_fetch.c_fetch_reads_in_flight``    Two or more descriptor reads in flight                          top backtoback
+``ptd_cov_fetch.c_fetch_error_read_queued``  Descriptor read fails with a further read in flight             top fetch_err
+``ptd_cov_cpl.c_cpl_several_records``        One record write carries two or more records                    top badparam
+``ptd_cov_cpl.c_cpl_writes_in_flight``       Two or more record writes in flight                             top badparam
+``ptd_cov_cpl.c_cpl_error_write_queued``     Record write fails with a further write in flight               not hit
 ``ptd_cov_dma.c_read_error_queued``          First error of a read transfer, another transfer held           dma amber
 ``ptd_cov_dma.c_write_error_queued``         First error of a write transfer, another transfer held          dma amber
 ===========================================  ==============================================================  ============================
