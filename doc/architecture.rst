@@ -50,7 +50,8 @@ Stage       Units                  Resources
 ==========  =====================  =============================================
 Fetch       ptd_job_queue          Prefetch queue and checkers of the ring
 Set-up      ptd_agu                Shadow QPP start values, table RAM
-Load        ptd_derm               One channel-store half
+Load        ptd_derm               One channel-store half, both for a HARQ job
+                                   that finds them free (section 5)
 Decode      ptd_iter_ctrl,         Channel-store half, extrinsic store,
             ptd_siso_array,        hard-decision set
             ptd_perm_net,
@@ -333,12 +334,36 @@ A combining job reads its input LLRs and its old HARQ buffer together, and
 the two streams share the R channel. The HARQ buffer is read in two transfers
 when K0 is not 0 (from the unit that holds K0 to the end, then from the start
 up to that unit), and the second is requested as soon as the first is
-accepted. At K = 6,144 and rate 1/3 the load stage of a combining job takes
-about 2,200 cycles: 1,154 beats over R behind a 200-cycle memory, then the
-write-back of 577 beats and its last response (about 825 cycles). This is
-hidden behind the previous job's decode of about 5,070 cycles. The first job
-of a run is not hidden, so its 577 extra read beats and its write-back add
-about 1,400 cycles to a run of four jobs.
+accepted. At K = 6,144 and rate 1/3 the
+load stage of a combining job takes about 2,200 cycles: 1,154 beats over R
+behind a 200-cycle memory, then the write-back of 577 beats and its last
+response (about 825 cycles). This is hidden behind the previous job's decode
+of about 5,000 cycles.
+
+The first job of a run has nothing to hide behind. When a job with HARQ store
+or combine finds both channel-store halves free, the loader writes every row
+to both halves (``copy`` on the load port). Once every read of the job has
+succeeded, the job's half is marked loaded and its token goes to the decode
+stage with HARQ_STATE set to the internal value PENDING, while the write-back
+reads the rows back from the other half, so the decoder and the write-back
+do not meet on a bank. The write-back outcome follows on ``wb_note`` (error
+flag and response) when the last write response has returned, and the loader
+takes no new job before then, so a later job on the same HARQ buffer still
+reads the written-back data. The other half is free again when the note is
+sent. ``ptd_iter_ctrl`` holds the finished job until the note has arrived and
+then resolves HARQ_STATE. A failed write-back turns the token into DMA_ERR
+with the write-back transfer code, and its hard-decision set is not reserved,
+because the output stage skips a failed token. The job's channel half is
+released as for any decoded job. In a run of four combining jobs this hides
+the first write-back, about 825 cycles.
+
+A QPP job leaves ``ptd_agu`` as soon as its start-value preparation begins,
+with ``setup_held`` already set, because the preparation cannot fail. The
+decode stage waits for ``agu_ready`` before it switches to the job, and a
+failed token that holds a set-up is dropped only once ``agu_ready`` is set,
+so an early token never frees a set-up that is still being prepared. A table
+job still leaves after its table has been loaded and checked, because its
+write-back depends on the check.
 
 ``ptd_llr_store`` holds two halves of eight banks, 72 rows of 256 bits each.
 Window w owns the banks w·8/M to (w+1)·8/M - 1, and each bank holds 24 rows
@@ -407,7 +432,9 @@ output stage reads it after the next job has switched in.
 ``ptd_iter_ctrl`` starts each half-iteration after the last write of the one
 before, because interleaved reads can touch any address. A token that failed
 after set-up is passed on with a ``job_drop`` pulse, which frees the set-up
-shadow that the AGU holds for it. It counts sign flips
+shadow that the AGU holds for it. A token whose HARQ write-back is still
+running (section 5) is decoded normally and held at the end until
+``wb_note`` has arrived. It counts sign flips
 for the stability stop and checks the CRC of the previous half-iteration's
 decisions at 64 bits per cycle while the next half-iteration runs. A
 hard-decision set handed to the output stage stays reserved until the output

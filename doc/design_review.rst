@@ -280,3 +280,38 @@ the same way before it was built. The faults found are listed below.
        rewind. A transfer is in flight from the cycle it is decided.
      - ``make test-jq`` (``test_disable_prefetched`` and
        ``test_resize_prefetched``).
+   * - R21
+     - First combining job of a run at K = 6,144 decoding while its own
+       write-back runs. The write-back reads one row per cycle from the half
+       that the engines read one row per field every 16 cycles, and the banks
+       have one port. Arbitration either stalls the engines, which lengthens
+       the half-iteration, or starves the write-back.
+     - Medium
+     - A store or combine job that finds both halves free writes every row to
+       both. Its token goes to the decoder when every read has succeeded, and
+       the write-back reads the copy in the other half. The loader takes no
+       new job before the last write response.
+     - Top-level runs ``throughput_harq`` and ``harq_store_combine``;
+       ``make test-derm`` (tokens passed on before their write-back).
+   * - R22
+     - Write-back SLVERR of job 0 while job 0 already decodes. The token
+       reserves its hard-decision set at the end of the decode, the output
+       stage passes a failed token without reading the set, and job 1 waits at
+       half-iteration 0 for the set forever, as in R6.
+     - High
+     - The decode stage holds the finished job until the write-back outcome
+       arrives. A failed write-back makes the token DMA_ERR with the
+       write-back code and HARQ_STATE 2, reserves no set and still releases
+       the channel half.
+     - Top-level run ``dma_err_harq_wb_early``; ``make test-derm``
+       (``harq_wr_err_early``).
+   * - R23
+     - A QPP token leaves the AGU when its start-value preparation begins.
+       With a 2-cycle memory and SLVERR on its first input beat, the failed
+       token reaches the decode stage before the preparation ends, its drop
+       clears the shadow before the commit sets it again, and the next job
+       decodes with the dropped job's start values.
+     - High
+     - A failed token that holds a set-up is dropped only when ``agu_ready``
+       is set.
+     - Top-level run ``dma_err_input_early``.

@@ -310,12 +310,18 @@ holds
 Register read in the cycle a write takes         Either the old or the new value is
 effect                                           returned; the order is free.
 Two decode jobs on one HARQ buffer               The later job reads the data written back
-                                                 by the earlier job. The load stage of a
-                                                 job ends only after the last write
-                                                 response of its HARQ write-back.
+                                                 by the earlier job. No read of the later
+                                                 job starts before the last write
+                                                 response of the earlier job's HARQ
+                                                 write-back.
 Two decode jobs with overlapping hard-decision   The later job's data is written after the
 or soft-output buffers                           earlier job's writes have completed, so the
                                                  later job's bytes remain.
+HARQ write-back and the hard-decision or         The write-back may still run while the job
+soft-output writes of the same job               decodes. Its output writes start only after
+                                                 the last write response of its write-back,
+                                                 so a buffer shared by the two ends with the
+                                                 output bytes.
 A buffer read by one job and written by          The order is free and the data read is
 another, or any buffer shared by a decode        undefined.
 and an encode job
@@ -822,7 +828,10 @@ A DMA error on any transfer of a job ends the job with DMA_ERR. No further
 transfer is started for the job. Its transfers that have already started run
 to their end as section 2.4 describes, and their read data is discarded. Its
 remaining stages are skipped, and later jobs run normally. Hard-decision and soft-output
-buffers of such a job are undefined. A descriptor that cannot be read
+buffers of such a job are undefined. A HARQ write-back can fail while its job
+already decodes. The decode then runs to its end, no output write is started,
+and the record carries DMA_ERR, the HARQ write-back transfer code and
+HARQ_STATE 2. A descriptor that cannot be read
 completes its ring index with FETCH_ERR. No error of a job stops the queue.
 
 Every resource a job holds (its channel-store half, the table RAM, its

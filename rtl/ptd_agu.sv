@@ -62,6 +62,8 @@ module ptd_agu
   status_e          load_status;
   logic       [7:0] load_detail;
   logic             commit;
+  logic             handed;
+  logic             early_out;
 
   logic             shadow_valid;
   logic             shadow_table;
@@ -71,8 +73,18 @@ module ptd_agu
 
   assign table_job = TABLE_EN && job_q.ilv_mode == ILV_TABLE;
   assign job_in.ready = job_state == JOB_IDLE;
-  assign job_out.valid = job_state == JOB_OUT;
-  assign job_out.job = job_q;
+
+  // A QPP job cannot fail its set-up, so its token leaves as soon as the
+  // preparation starts and the load stage starts its reads 30 cycles earlier.
+  // The decode stage still waits for agu_ready before it uses the shadow.
+  assign early_out = !table_job && (job_state == JOB_PREP) && !handed;
+  assign job_out.valid = ((job_state == JOB_OUT) && !handed) || early_out;
+
+  always_comb begin
+    job_out.job = job_q;
+    if (early_out) job_out.job.setup_held = 1'b1;
+  end
+
   assign prep_start = job_state == JOB_WAIT && !shadow_valid;
   assign load_start = job_state == JOB_PREP && prep_done && table_job;
   assign commit        = (job_state == JOB_PREP && prep_done && !table_job) ||
@@ -82,7 +94,13 @@ module ptd_agu
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_state <= JOB_IDLE;
+      handed    <= 1'b0;
     end else begin
+      if (job_state == JOB_IDLE) begin
+        handed <= 1'b0;
+      end else if (job_out.valid && job_out.ready) begin
+        handed <= 1'b1;
+      end
       unique case (job_state)
         JOB_IDLE: begin
           if (job_in.valid) job_state <= (job_in.job.status == ST_OK) ? JOB_WAIT : JOB_OUT;
@@ -90,7 +108,7 @@ module ptd_agu
         JOB_WAIT:  if (prep_start) job_state <= JOB_PREP;
         JOB_PREP:  if (prep_done) job_state <= table_job ? JOB_TABLE : JOB_OUT;
         JOB_TABLE: if (load_done) job_state <= JOB_OUT;
-        JOB_OUT:   if (job_out.ready) job_state <= JOB_IDLE;
+        JOB_OUT:   if (handed || job_out.ready) job_state <= JOB_IDLE;
         default:   job_state <= JOB_IDLE;
       endcase
     end

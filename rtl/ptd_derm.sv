@@ -18,7 +18,12 @@ module ptd_derm
     ptd_dma_rd_if.client harq_rd,
     ptd_dma_wr_if.client harq_wr,
 
-    ptd_llr_wr_if.load llr
+    ptd_llr_wr_if.load llr,
+
+    // write-back outcome of a token passed on before its write-back ended
+    output logic       wb_note,
+    output logic       wb_note_err,
+    output logic [1:0] wb_note_resp
 );
 
   localparam int unsigned IN_SLOTS = 4;
@@ -26,7 +31,7 @@ module ptd_derm
   localparam int unsigned HARQ_SLOTS = 4;
   localparam int unsigned HARQ_COUNT_W = $clog2(HARQ_SLOTS * BEAT_BYTES) + 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_SETUP,
     ST_HALF,
@@ -34,7 +39,8 @@ module ptd_derm
     ST_DRAIN,
     ST_WB,
     ST_FINISH,
-    ST_OUT
+    ST_OUT,
+    ST_NOTE
   } state_e;
 
   // Read client progress
@@ -48,13 +54,17 @@ module ptd_derm
   state_e state_q;
   job_t   job_q;
   logic   half_q;
+  logic   copy_q;
+  logic   handed_q;
   logic   combine;
   logic   harq_on;
   logic   read_err;
   logic   abort;
+  logic   job_end;
 
   assign harq_on = HARQ_EN && (job_q.harq_mode == HARQ_STORE || job_q.harq_mode == HARQ_COMBINE);
   assign combine = HARQ_EN && (job_q.harq_mode == HARQ_COMBINE);
+  assign job_end = (state_q == ST_OUT) || (state_q == ST_NOTE);
 
   // ===========================================================================
   // Setup
@@ -140,7 +150,7 @@ module ptd_derm
           end
         end
         default: begin
-          if (state_q == ST_OUT) begin
+          if (job_end) begin
             in_state_q <= RD_IDLE;
           end
         end
@@ -225,7 +235,7 @@ module ptd_derm
               end
             end
             default: begin
-              if (state_q == ST_OUT) begin
+              if (job_end) begin
                 harq_state_q <= RD_IDLE;
               end
             end
@@ -380,7 +390,10 @@ module ptd_derm
 
   assign load_done = !walk_active && expand_idle && rows_idle && in_state_q == RD_DONE &&
       harq_all_done;
-  assign wb_start = (state_q == ST_LOAD) && load_done && !read_err && harq_on;
+  // A copied load starts its write-back from the copy once the token is
+  // marked loaded
+  assign wb_start = copy_q ? (state_q == ST_FINISH) :
+      ((state_q == ST_LOAD) && load_done && !read_err && harq_on);
 
   generate
     if (HARQ_EN) begin : g_wb
@@ -429,7 +442,9 @@ module ptd_derm
   assign llr.bank    = rows_bank;
   assign llr.row     = rows_row;
   assign llr.data    = rows_data;
+  assign llr.copy    = copy_q && (state_q == ST_LOAD);
   assign llr.re      = (state_q == ST_WB) ? wb_re : rows_re;
+  assign llr.rhalf   = (state_q == ST_WB) ? (half_q ^ copy_q) : half_q;
   assign llr.rbank   = (state_q == ST_WB) ? wb_rbank : rows_rbank;
   assign llr.rrow    = (state_q == ST_WB) ? wb_rrow : rows_rrow;
   assign llr.tail    = tail;
@@ -445,16 +460,31 @@ module ptd_derm
       (harq_state_q != RD_REQ && harq_state_q != RD_DATA) && rows_idle;
 
   assign job_in.ready = (state_q == ST_IDLE);
-  assign job_out.valid = (state_q == ST_OUT);
+  assign job_out.valid = (state_q == ST_OUT) ||
+      (copy_q && !handed_q && (state_q == ST_WB || state_q == ST_NOTE));
   assign job_out.job = job_q;
 
+  assign wb_note = (state_q == ST_NOTE) && handed_q;
+  assign wb_note_err = wb_err;
+  assign wb_note_resp = wb_resp;
+
+  // With both halves free, a combining or storing job writes every row to
+  // both. Its token then leaves for the decoder at the end of the reads while
+  // the write-back reads the copy, and the outcome follows on wb_note.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= ST_IDLE;
-      half_q  <= 1'b0;
+      state_q  <= ST_IDLE;
+      half_q   <= 1'b0;
+      copy_q   <= 1'b0;
+      handed_q <= 1'b0;
     end else begin
+      if (job_out.valid && job_out.ready) begin
+        handed_q <= 1'b1;
+      end
       unique case (state_q)
         ST_IDLE: begin
+          copy_q   <= 1'b0;
+          handed_q <= 1'b0;
           if (job_in.valid) begin
             state_q <= (job_in.job.status == ST_OK) ? ST_SETUP : ST_OUT;
           end
@@ -472,13 +502,14 @@ module ptd_derm
           end else if (llr.free != '0) begin
             state_q <= ST_LOAD;
             half_q  <= !llr.free[0];
+            copy_q  <= harq_on && (llr.free == 2'b11);
           end
         end
         ST_LOAD: begin
           if (read_err) begin
             state_q <= ST_DRAIN;
           end else if (load_done) begin
-            state_q <= harq_on ? ST_WB : ST_FINISH;
+            state_q <= (harq_on && !copy_q) ? ST_WB : ST_FINISH;
           end
         end
         ST_DRAIN: begin
@@ -488,10 +519,19 @@ module ptd_derm
         end
         ST_WB: begin
           if (wb_done) begin
-            state_q <= wb_err ? ST_OUT : ST_FINISH;
+            if (copy_q) begin
+              state_q <= ST_NOTE;
+            end else begin
+              state_q <= wb_err ? ST_OUT : ST_FINISH;
+            end
           end
         end
-        ST_FINISH: state_q <= ST_OUT;
+        ST_FINISH: state_q <= copy_q ? ST_WB : ST_OUT;
+        ST_NOTE: begin
+          if (handed_q) begin
+            state_q <= ST_IDLE;
+          end
+        end
         default: begin
           if (job_out.ready) begin
             state_q <= ST_IDLE;
@@ -514,7 +554,7 @@ module ptd_derm
         job_q.err_field <= (in_fire && in_rd.data_err) ?
             {2'b00, in_rd.data_resp, XFER_INPUT} : {2'b00, harq_rd.data_resp, XFER_HARQ_RD};
       end
-      if (state_q == ST_WB && wb_done) begin
+      if (state_q == ST_WB && wb_done && !copy_q) begin
         if (wb_err) begin
           job_q.status     <= ST_DMA_ERR;
           job_q.err_field  <= {2'b00, wb_resp, XFER_HARQ_WR};
@@ -525,6 +565,9 @@ module ptd_derm
       end
       if (state_q == ST_FINISH) begin
         job_q.ch_half <= half_q;
+        if (copy_q) begin
+          job_q.harq_state <= HARQ_PENDING;
+        end
       end
     end
   end

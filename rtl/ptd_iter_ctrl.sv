@@ -6,15 +6,18 @@ module ptd_iter_ctrl
   import ptd_pkg::*;
   import ptd_array_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-          ptd_job_if.dst       job_in,
-          ptd_job_if.src       job_out,
-          ptd_half_if.ctrl     half,
-          ptd_siso_ctl_if.ctrl siso,
-          ptd_hd_rd_if.reader  crc_rd,
-    input logic                set_release,
-    input logic                set_release_set
+    input logic                      clk,
+    input logic                      rst_n,
+          ptd_job_if.dst             job_in,
+          ptd_job_if.src             job_out,
+          ptd_half_if.ctrl           half,
+          ptd_siso_ctl_if.ctrl       siso,
+          ptd_hd_rd_if.reader        crc_rd,
+    input logic                      set_release,
+    input logic                      set_release_set,
+    input logic                      wb_note,
+    input logic                      wb_note_err,
+    input logic                [1:0] wb_note_resp
 );
 
   typedef enum logic [2:0] {
@@ -100,6 +103,15 @@ module ptd_iter_ctrl
   logic        [        1:0] reserved;
   logic                      half_complete;
   logic                      start_ok;
+  logic                      fail_pass;
+  logic                      finish;
+
+  // Write-back outcome of a job whose token left the load stage early
+  logic                      note_q;
+  logic                      note_err_q;
+  logic        [        1:0] note_resp_q;
+  logic                      note_wait;
+  logic                      wb_failed;
 
   // Output decisions
   logic        [ HALF_W-1:0] out_half;
@@ -127,11 +139,35 @@ module ptd_iter_ctrl
   assign candidate_pass = candidate && !candidate_pending && crc_pass;
   assign start_ok = siso.ready && !reserved[half_now[0]] && !half.half_start;
 
+  // A job that decoded while its HARQ write-back ran is passed on only with
+  // the outcome, so a failed write-back still ends it with DMA_ERR and no
+  // output write is started.
+  assign note_wait = (job.harq_state == HARQ_PENDING) && !note_q;
+  assign wb_failed = (job.harq_state == HARQ_PENDING) && note_err_q;
+  assign finish = (state == CTRL_FINISH) && !out_valid && !note_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      note_q      <= 1'b0;
+      note_err_q  <= 1'b0;
+      note_resp_q <= RESP_OKAY;
+    end else if (wb_note) begin
+      note_q      <= 1'b1;
+      note_err_q  <= wb_note_err;
+      note_resp_q <= wb_note_resp;
+    end else if (finish && job.harq_state == HARQ_PENDING) begin
+      note_q <= 1'b0;
+    end
+  end
+
   // A failed token that holds an interleaver set-up frees it as it is passed
   // on. The set-up is still the one of this token, because the AGU prepares
-  // the next job only after the drop.
-  assign half.job_drop = (state == CTRL_IDLE) && shadow_valid && shadow_ready &&
-                         (shadow.status != ST_OK) && shadow.setup_held && !out_valid;
+  // the next job only after the drop. A QPP token leaves the AGU before its
+  // set-up is committed, so the drop waits for agu_ready.
+  assign fail_pass = (state == CTRL_IDLE) && shadow_valid && shadow_ready &&
+                     (shadow.status != ST_OK) && !out_valid &&
+                     (!shadow.setup_held || half.agu_ready);
+  assign half.job_drop = fail_pass && shadow.setup_held;
 
   // ===========================================================================
   // Sequencer
@@ -181,7 +217,7 @@ module ptd_iter_ctrl
           if (shadow_valid && shadow_ready) begin
             if (shadow.status != ST_OK) begin
               // Failed jobs keep their place in the order and touch nothing
-              if (!out_valid) begin
+              if (fail_pass) begin
                 out_valid    <= 1'b1;
                 shadow_valid <= 1'b0;
               end
@@ -283,7 +319,7 @@ module ptd_iter_ctrl
         end
 
         CTRL_FINISH: begin
-          if (!out_valid) begin
+          if (finish) begin
             out_valid         <= 1'b1;
             siso.release_half <= 1'b1;
             state             <= CTRL_IDLE;
@@ -306,10 +342,9 @@ module ptd_iter_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if ((state == CTRL_IDLE) && shadow_valid && shadow_ready && (shadow.status != ST_OK) &&
-        !out_valid) begin
+    if (fail_pass) begin
       out_job <= shadow;
-    end else if ((state == CTRL_FINISH) && !out_valid) begin
+    end else if (finish) begin
       out_job                   <= job;
       out_job.hd_set            <= out_half[0];
       out_job.stats.half_used   <= out_half + 1'b1;
@@ -317,6 +352,13 @@ module ptd_iter_ctrl
       out_job.stats.crc_pass    <= out_pass;
       out_job.stats.stop_reason <= out_reason;
       out_job.stats.flips       <= out_flips;
+      if (job.harq_state == HARQ_PENDING) begin
+        out_job.harq_state <= note_err_q ? HARQ_UNDEFINED : HARQ_UPDATED;
+        if (note_err_q) begin
+          out_job.status    <= ST_DMA_ERR;
+          out_job.err_field <= {2'b00, note_resp_q, XFER_HARQ_WR};
+        end
+      end
     end
   end
 
@@ -326,13 +368,14 @@ module ptd_iter_ctrl
   // ===========================================================================
   // Output-set reservation
   // ===========================================================================
-  // A set handed to the output stage is held until the stage releases it
+  // A set handed to the output stage is held until the stage releases it. A
+  // failed token is not read out, so its set stays free.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved <= '0;
     end else begin
       if (set_release) reserved[set_release_set] <= 1'b0;
-      if ((state == CTRL_FINISH) && !out_valid) reserved[out_half[0]] <= 1'b1;
+      if (finish && !wb_failed) reserved[out_half[0]] <= 1'b1;
     end
   end
 

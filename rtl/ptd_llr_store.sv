@@ -37,7 +37,8 @@ module ptd_llr_store
   // Banks
   // ===========================================================================
   // The loader owns a free half and the decoder a busy one. Each macro takes
-  // its address from the owner of its half.
+  // its address from the owner of its half. A copied row goes to both halves,
+  // and a read-back names its own half.
   logic [HALVES-1:0][CH_BANKS-1:0][CH_DATA_W-1:0] bank_rdata;
 
   for (genvar h = 0; h < HALVES; h++) begin : g_half
@@ -48,8 +49,10 @@ module ptd_llr_store
       logic we;
       logic [CH_ROW_W-1:0] addr;
 
-      assign load_write = !busy_q[h] && load.we && load.half == 1'(h) && load.bank == CH_BANK_W'(b);
-      assign load_read = !busy_q[h] && load.re && load.half == 1'(h) && load.rbank == CH_BANK_W'(b);
+      assign load_write = !busy_q[h] && load.we && (load.half == 1'(h) || load.copy) &&
+          load.bank == CH_BANK_W'(b);
+      assign load_read = !busy_q[h] && load.re && load.rhalf == 1'(h) &&
+          load.rbank == CH_BANK_W'(b);
 
       always_comb begin
         if (busy_q[h]) begin
@@ -86,7 +89,7 @@ module ptd_llr_store
 
   always_ff @(posedge clk) begin
     if (load.re) begin
-      load_half_q <= load.half;
+      load_half_q <= load.rhalf;
       load_bank_q <= load.rbank;
     end
     if (decode.re != '0) begin

@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Rows are written whole. The loader takes a free half, writes its rows and
-// tail LLRs, and marks it loaded; the decode stage frees it again.
+// tail LLRs, and marks it loaded; the decode stage frees it again. With copy
+// set, every row also goes to the other half, which must be free as well.
 interface ptd_llr_wr_if;
   import ptd_pkg::*;
 
@@ -13,9 +14,11 @@ interface ptd_llr_wr_if;
   logic [CH_BANK_W-1:0]   bank;
   logic [CH_ROW_W-1:0]    row;
   logic [CH_DATA_W-1:0]   data;
+  logic                   copy;
 
   // row read-back for repetition and HARQ write-back
   logic                   re;
+  logic                   rhalf;
   logic [CH_BANK_W-1:0]   rbank;
   logic [CH_ROW_W-1:0]    rrow;
   logic [CH_DATA_W-1:0]   rdata;
@@ -34,7 +37,9 @@ interface ptd_llr_wr_if;
       output bank,
       output row,
       output data,
+      output copy,
       output re,
+      output rhalf,
       output rbank,
       output rrow,
       input rdata,
@@ -48,7 +53,9 @@ interface ptd_llr_wr_if;
       input bank,
       input row,
       input data,
+      input copy,
       input re,
+      input rhalf,
       input rbank,
       input rrow,
       output rdata,

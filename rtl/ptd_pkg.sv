@@ -345,10 +345,13 @@ package ptd_pkg;
     XFER_ENC_OUT   = 4'd11
   } xfer_e;
 
+  // PENDING marks a token whose write-back still runs behind its decode. It
+  // is resolved in the decode stage and never reaches a record.
   typedef enum logic [1:0] {
     HARQ_UNCHANGED = 2'd0,
     HARQ_UPDATED   = 2'd1,
-    HARQ_UNDEFINED = 2'd2
+    HARQ_UNDEFINED = 2'd2,
+    HARQ_PENDING   = 2'd3
   } harq_state_e;
 
   typedef enum logic [1:0] {

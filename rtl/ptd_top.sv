@@ -101,8 +101,11 @@ module ptd_top
   ptd_hd_rd_if out_hd ();
   ptd_soft_rd_if out_soft ();
 
-  logic set_release;
-  logic set_release_set;
+  logic       set_release;
+  logic       set_release_set;
+  logic       wb_note;
+  logic       wb_note_err;
+  logic [1:0] wb_note_resp;
 
   // ===========================================================================
   // Register file and job queue
@@ -216,14 +219,17 @@ module ptd_top
   ptd_derm #(
       .HARQ_EN(HARQ_EN)
   ) u_derm (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job_in (job_setup.dst),
-      .job_out(job_loaded.src),
-      .in_rd  (dma_rd[RD_INPUT].client),
-      .harq_rd(dma_rd[RD_HARQ].client),
-      .harq_wr(dma_wr[WR_HARQ].client),
-      .llr    (llr_load.load)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_in      (job_setup.dst),
+      .job_out     (job_loaded.src),
+      .in_rd       (dma_rd[RD_INPUT].client),
+      .harq_rd     (dma_rd[RD_HARQ].client),
+      .harq_wr     (dma_wr[WR_HARQ].client),
+      .llr         (llr_load.load),
+      .wb_note     (wb_note),
+      .wb_note_err (wb_note_err),
+      .wb_note_resp(wb_note_resp)
   );
 
   ptd_llr_store u_llr_store (
@@ -245,7 +251,10 @@ module ptd_top
       .siso           (siso_ctl.ctrl),
       .crc_rd         (crc_hd.reader),
       .set_release    (set_release),
-      .set_release_set(set_release_set)
+      .set_release_set(set_release_set),
+      .wb_note        (wb_note),
+      .wb_note_err    (wb_note_err),
+      .wb_note_resp   (wb_note_resp)
   );
 
   ptd_siso_array u_siso_array (

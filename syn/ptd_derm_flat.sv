@@ -49,17 +49,22 @@ module ptd_derm_flat
     output logic harq_wr_rsp_ready,
     output logic llr_we,
     output logic llr_half,
+    output logic llr_copy,
     output logic [CH_BANK_W-1:0] llr_bank,
     output logic [CH_ROW_W-1:0] llr_row,
     output logic [CH_DATA_W-1:0] llr_data,
     output logic llr_re,
+    output logic llr_rhalf,
     output logic [CH_BANK_W-1:0] llr_rbank,
     output logic [CH_ROW_W-1:0] llr_rrow,
     input logic [CH_DATA_W-1:0] llr_rdata,
     output logic llr_tail_we,
     output logic [TAIL_LLRS-1:0][LLR_IN_W-1:0] llr_tail,
     input logic [1:0] llr_free,
-    output logic llr_loaded
+    output logic llr_loaded,
+    output logic wb_note,
+    output logic wb_note_err,
+    output logic [1:0] wb_note_resp
 );
 
   ptd_job_if job_in ();
@@ -116,10 +121,12 @@ module ptd_derm_flat
 
   assign llr_we = llr.we;
   assign llr_half = llr.half;
+  assign llr_copy = llr.copy;
   assign llr_bank = llr.bank;
   assign llr_row = llr.row;
   assign llr_data = llr.data;
   assign llr_re = llr.re;
+  assign llr_rhalf = llr.rhalf;
   assign llr_rbank = llr.rbank;
   assign llr_rrow = llr.rrow;
   assign llr.rdata = llr_rdata;
@@ -136,7 +143,10 @@ module ptd_derm_flat
       .in_rd(in_rd.client),
       .harq_rd(harq_rd.client),
       .harq_wr(harq_wr.client),
-      .llr(llr.load)
+      .llr(llr.load),
+      .wb_note(wb_note),
+      .wb_note_err(wb_note_err),
+      .wb_note_resp(wb_note_resp)
   );
 
 endmodule

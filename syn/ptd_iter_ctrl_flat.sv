@@ -41,7 +41,10 @@ module ptd_iter_ctrl_flat
     output logic [$clog2(K_MAX/64)-1:0] crc_rd_word,
     input logic [64-1:0] crc_rd_data,
     input logic set_release,
-    input logic set_release_set
+    input logic set_release_set,
+    input logic wb_note,
+    input logic wb_note_err,
+    input logic [1:0] wb_note_resp
 );
 
   ptd_job_if job_in ();
@@ -96,7 +99,10 @@ module ptd_iter_ctrl_flat
       .siso(siso.ctrl),
       .crc_rd(crc_rd.reader),
       .set_release(set_release),
-      .set_release_set(set_release_set)
+      .set_release_set(set_release_set),
+      .wb_note(wb_note),
+      .wb_note_err(wb_note_err),
+      .wb_note_resp(wb_note_resp)
   );
 
 endmodule

@@ -9,10 +9,12 @@ module ptd_llr_store_flat
     input logic rst_n,
     input logic load_we,
     input logic load_half,
+    input logic load_copy,
     input logic [CH_BANK_W-1:0] load_bank,
     input logic [CH_ROW_W-1:0] load_row,
     input logic [CH_DATA_W-1:0] load_data,
     input logic load_re,
+    input logic load_rhalf,
     input logic [CH_BANK_W-1:0] load_rbank,
     input logic [CH_ROW_W-1:0] load_rrow,
     output logic [CH_DATA_W-1:0] load_rdata,
@@ -33,10 +35,12 @@ module ptd_llr_store_flat
 
   assign load.we = load_we;
   assign load.half = load_half;
+  assign load.copy = load_copy;
   assign load.bank = load_bank;
   assign load.row = load_row;
   assign load.data = load_data;
   assign load.re = load_re;
+  assign load.rhalf = load_rhalf;
   assign load.rbank = load_rbank;
   assign load.rrow = load_rrow;
   assign load_rdata = load.rdata;

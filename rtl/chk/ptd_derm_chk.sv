@@ -46,9 +46,14 @@ module ptd_derm_chk
     input logic       llr_we,
     input logic       llr_re,
     input logic       llr_half,
+    input logic       llr_copy,
+    input logic       llr_rhalf,
     input logic [1:0] llr_free,
     input logic       llr_loaded,
     input logic       llr_tail_we,
+
+    // write-back outcome after an early token
+    input logic wb_note,
 
     // internal FIFOs and sequencer
     input logic [          2:0] rows_count,
@@ -146,11 +151,11 @@ module ptd_derm_chk
   // Channel-store ownership
   // ===========================================================================
   a_write_free :
-  assert property (llr_we |-> llr_free[llr_half])
+  assert property (llr_we |-> llr_free[llr_half] && (!llr_copy || llr_free == 2'b11))
   else $error("derm: row write to a half that is being decoded");
 
   a_read_free :
-  assert property (llr_re |-> llr_free[llr_half])
+  assert property (llr_re |-> llr_free[llr_rhalf])
   else $error("derm: row read from a half that is being decoded");
 
   a_tail_free :
@@ -190,6 +195,32 @@ module ptd_derm_chk
   a_loaded_ok :
   assert property (job_out_valid |-> (loaded_q == (job_out_job.status == ST_OK)))
   else $error("derm: token status disagrees with the half it holds");
+
+  // The write-back outcome follows exactly one token that left with it pending
+  logic pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (job_out_valid && job_out_ready && job_out_job.harq_state == HARQ_PENDING) begin
+      pending_q <= 1'b1;
+    end else if (wb_note) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  a_note_pending :
+  assert property (wb_note |-> pending_q)
+  else $error("derm: write-back outcome without a pending token");
+
+  a_pending_blocks :
+  assert property (pending_q |-> !job_in_ready)
+  else $error("derm: next job taken before the pending write-back ended");
+
+  a_pending_loaded :
+  assert property (job_out_valid && job_out_job.harq_state == HARQ_PENDING |->
+      loaded_q && job_out_job.status == ST_OK)
+  else $error("derm: pending write-back on a token without a loaded half");
 
   a_loaded_half :
   assert property (job_out_valid && loaded_q |-> llr_free[job_out_job.ch_half] == 1'b0)
@@ -265,9 +296,12 @@ bind ptd_derm ptd_derm_chk #(
     .llr_we            (llr.we),
     .llr_re            (llr.re),
     .llr_half          (llr.half),
+    .llr_copy          (llr.copy),
+    .llr_rhalf         (llr.rhalf),
     .llr_free          (llr.free),
     .llr_loaded        (llr.loaded),
     .llr_tail_we       (llr.tail_we),
+    .wb_note           (wb_note),
     .rows_count        (u_rows.count_q),
     .rows_push         (u_rows.push),
     .rows_pop          (u_rows.pop),

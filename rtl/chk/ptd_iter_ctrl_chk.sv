@@ -37,7 +37,11 @@ module ptd_iter_ctrl_chk
     input logic       reserve,
     input logic       reserve_set,
     input logic       set_release,
-    input logic       set_release_set
+    input logic       set_release_set,
+
+    // Write-back outcome
+    input logic wb_note,
+    input logic note_held
 );
 
   default clocking cb @(posedge clk);
@@ -109,6 +113,17 @@ module ptd_iter_ctrl_chk
   a_switch_after_release :
   assert property (job_switch |-> !switched)
   else $error("FAIL: job switch before the previous half was released");
+
+  // ===========================================================================
+  // Write-back outcome
+  // ===========================================================================
+  a_note_single :
+  assert property (wb_note |-> !note_held)
+  else $error("FAIL: write-back outcome arrived before the previous one was used");
+
+  a_out_resolved :
+  assert property (job_out_valid |-> job_out_job.harq_state != HARQ_PENDING)
+  else $error("FAIL: token %0d left with its write-back pending", job_out_job.ring_index);
 
   // ===========================================================================
   // Output sets
@@ -229,8 +244,10 @@ bind ptd_iter_ctrl ptd_iter_ctrl_chk u_chk (
     .crc_start      (crc_start),
     .crc_busy       (crc_busy),
     .reserved       (reserved),
-    .reserve        ((state == CTRL_FINISH) && !out_valid),
+    .reserve        (finish && !wb_failed),
     .reserve_set    (out_half[0]),
     .set_release    (set_release),
-    .set_release_set(set_release_set)
+    .set_release_set(set_release_set),
+    .wb_note        (wb_note),
+    .note_held      (note_q)
 );

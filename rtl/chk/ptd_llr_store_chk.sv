@@ -14,6 +14,8 @@ module ptd_llr_store_chk
     input logic                 load_we,
     input logic                 load_re,
     input logic                 load_half,
+    input logic                 load_copy,
+    input logic                 load_rhalf,
     input logic [CH_BANK_W-1:0] load_bank,
     input logic [CH_BANK_W-1:0] load_rbank,
     input logic                 load_tail_we,
@@ -34,7 +36,7 @@ module ptd_llr_store_chk
   // Ownership
   // ===========================================================================
   a_no_write_busy :
-  assert property (load_we |-> !busy[load_half])
+  assert property (load_we |-> !busy[load_half] && !(load_copy && busy[!load_half]))
   else $error("llr_store: write to a half that is being decoded");
 
   a_no_tail_busy :
@@ -42,7 +44,7 @@ module ptd_llr_store_chk
   else $error("llr_store: tail write to a half that is being decoded");
 
   a_no_load_read_busy :
-  assert property (load_re |-> !busy[load_half])
+  assert property (load_re |-> !busy[load_rhalf])
   else $error("llr_store: loader read from a half that is being decoded");
 
   a_decode_busy :
@@ -59,7 +61,8 @@ module ptd_llr_store_chk
 
   // Each macro has one port
   a_one_access :
-  assert property (!(load_we && load_re && load_bank == load_rbank))
+  assert property (!(load_we && load_re && load_bank == load_rbank &&
+      (load_rhalf == load_half || load_copy)))
   else $error("llr_store: loader write and read on one bank");
 
 endmodule
@@ -71,6 +74,8 @@ bind ptd_llr_store ptd_llr_store_chk u_llr_store_chk (
     .load_we       (load.we),
     .load_re       (load.re),
     .load_half     (load.half),
+    .load_copy     (load.copy),
+    .load_rhalf    (load.rhalf),
     .load_bank     (load.bank),
     .load_rbank    (load.rbank),
     .load_tail_we  (load.tail_we),

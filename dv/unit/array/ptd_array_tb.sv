@@ -80,7 +80,10 @@ module ptd_array_tb;
       .siso           (siso.ctrl),
       .crc_rd         (crc_rd.reader),
       .set_release    (set_release),
-      .set_release_set(set_release_set)
+      .set_release_set(set_release_set),
+      .wb_note        (1'b0),
+      .wb_note_err    (1'b0),
+      .wb_note_resp   (2'b00)
   );
 
   ptd_siso_array u_siso_array (

@@ -211,6 +211,9 @@ def error_jobs(path):
           err=ERR_HARQ_WR, err_resp=RESP_DECERR)
     b.add("after_wr_err", 40, 1, 3, 10, 100, 0x1, 1, 0, HARQ_STORE)
     b.add("after_errors_combine", 512, 4, 3, 900, 1400, 0x9, 4, -1, HARQ_COMBINE)
+    b.add("harq_wr_err_early", 1024, 8, 3, 300, 3100, 0x5, 3, 0, HARQ_COMBINE,
+          err=ERR_HARQ_WR)
+    b.add("after_wr_err_early", 512, 4, 3, 0, 1400, 0x1, 1, 0, HARQ_STORE)
     b.write(path)
 
 

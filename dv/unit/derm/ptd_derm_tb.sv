@@ -30,17 +30,24 @@ module ptd_derm_tb
   ptd_llr_wr_if llr ();
   ptd_llr_rd_if dec ();
 
+  logic       wb_note;
+  logic       wb_note_err;
+  logic [1:0] wb_note_resp;
+
   ptd_derm #(
       .HARQ_EN(HARQ_EN)
   ) u_derm (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .job_in (job_in.dst),
-      .job_out(job_out.src),
-      .in_rd  (in_rd.client),
-      .harq_rd(harq_rd.client),
-      .harq_wr(harq_wr.client),
-      .llr    (llr.load)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_in      (job_in.dst),
+      .job_out     (job_out.src),
+      .in_rd       (in_rd.client),
+      .harq_rd     (harq_rd.client),
+      .harq_wr     (harq_wr.client),
+      .llr         (llr.load),
+      .wb_note     (wb_note),
+      .wb_note_err (wb_note_err),
+      .wb_note_resp(wb_note_resp)
   );
 
   ptd_llr_store u_store (
@@ -464,6 +471,21 @@ module ptd_derm_tb
 
   int perf_checked;
   bit verbose;
+  int early_tokens;
+
+  // Write-back outcome of a token that left before its write-back ended
+  bit note_seen;
+  bit note_err;
+  logic [1:0] note_resp;
+
+  always @(posedge clk) begin
+    if (rst_n && wb_note) begin
+      if (note_seen) fail("second write-back outcome before the first was taken");
+      note_seen = 1'b1;
+      note_err  = wb_note_err;
+      note_resp = wb_note_resp;
+    end
+  end
 
   initial begin
     job_out.ready    = 1'b0;
@@ -472,11 +494,14 @@ module ptd_derm_tb
     dec.row          = '0;
     dec.release_half = 1'b0;
     perf_checked     = 0;
+    early_tokens     = 0;
+    note_seen        = 1'b0;
     @(posedge rst_n);
     for (int j = 0; j < jobs.size(); j++) begin
       job_t got;
       job_t want;
       job_desc_t d;
+      bit early;
       d = jobs[j];
       @(negedge clk);
       while (!job_out.valid) begin
@@ -488,6 +513,20 @@ module ptd_derm_tb
       @(posedge clk);
       job_out.ready <= 1'b0;
       progress = cycle;
+
+      // an early token gets its write-back outcome later
+      early = (got.harq_state == HARQ_PENDING);
+      if (early) begin
+        early_tokens++;
+        while (!note_seen) @(negedge clk);
+        note_seen = 1'b0;
+        got.harq_state = note_err ? HARQ_UNDEFINED : HARQ_UPDATED;
+        if (note_err) begin
+          got.status    = ST_DMA_ERR;
+          got.err_field = {2'b00, note_resp, XFER_HARQ_WR};
+        end
+        progress = cycle;
+      end
 
       // token outcome
       want = make_token(d, j);
@@ -519,11 +558,12 @@ module ptd_derm_tb
       end
       check_harq(d);
       if (verbose) begin
-        $display("INFO derm %s: token out at cycle %0d", d.name, cycle);
+        $display("INFO derm %s: token out at cycle %0d%s", d.name, cycle,
+                 early ? ", before its write-back" : "");
       end
 
-      if (d.status == 0 && d.exp_status == 0) begin
-        check_store(d, got.ch_half);
+      if (early || (d.status == 0 && d.exp_status == 0)) begin
+        if (d.exp_status == 0) check_store(d, got.ch_half);
         if (d.perf > 0) begin
           int cycles;
           cycles = loaded_at[j] - first_beat[j];
@@ -548,8 +588,8 @@ module ptd_derm_tb
       $display("FAIL derm %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS derm: %0d jobs%s", jobs.size(), (perf_checked != 0) ? $sformatf
-             (", %0d timed", perf_checked) : "");
+    $display("PASS derm: %0d jobs%s, %0d passed on before their write-back", jobs.size(),
+             (perf_checked != 0) ? $sformatf(", %0d timed", perf_checked) : "", early_tokens);
     $finish;
   end
 
