@@ -125,8 +125,9 @@ of 256 bits (four rows per descriptor) with the index, error flag and
 response of each entry in flops. Its reader moves the head entry into a
 1,024-bit assembly register in five cycles and hands it to the next checker
 in rotation. The checkers are ``ptd_jq_check`` instances. Each one checks
-every field and runs the QPP test on ``ptd_jq_qpp``, a serial modular
-multiplier and a binary GCD unit. The result is ready at most 54 cycles
+every field and runs the QPP test on ``ptd_jq_qpp``, a modular multiplier
+that takes two multiplier bits per cycle and a binary GCD unit that halves a
+difference in the step that forms it. The result is ready at most 30 cycles
 after the checker takes its descriptor (``make test-jq``, every legal K), and
 the test fails above 97 cycles, the limit at which three checkers still pass
 one job every 33.2 cycles. Results are
@@ -176,7 +177,7 @@ Step                        Rate                                        Cycles
 Descriptor reads            16 descriptors per round trip of about       15
                             245 cycles
 Reader                      four row reads and one hand-over             5
-Checks                      3 checkers, at most 56 cycles each           19
+Checks                      3 checkers, at most 32 cycles each           11
 Hand-over and record take   one per cycle                                1
 Record writes               one write per round trip in steady state     35
                             (about six records)
@@ -334,7 +335,11 @@ A combining job reads its input LLRs and its old HARQ buffer together, and
 the two streams share the R channel. The HARQ buffer is read in two transfers
 when K0 is not 0 (from the unit that holds K0 to the end, then from the start
 up to that unit), and the second is requested as soon as the first is
-accepted. At K = 6,144 and rate 1/3 the
+accepted. The input read of a combining job is requested together with the
+first HARQ read, as soon as ``ptd_derm_setup`` has the start position (about
+six cycles after the job is taken). Requested alone, the input would take all
+eight open bursts, and the R channel would idle while the first HARQ bursts
+waited for a free one. At K = 6,144 and rate 1/3 the
 load stage of a combining job takes about 2,200 cycles: 1,154 beats over R
 behind a 200-cycle memory, then the write-back of 577 beats and its last
 response (about 825 cycles). This is hidden behind the previous job's decode
@@ -471,6 +476,12 @@ the sub-window buffer is read without a register into the backward
 branch-metric stage, and the LLR unit takes the metrics relative to state 0
 and sums the path metrics in one stage. Neither merge touches the radix-4
 loop, which stays one add, one compare and one select.
+
+At a job switch the first half-iteration starts two cycles after
+``job_switch``. The tail metrics of the new job are ready seven cycles after
+the switch, and the array does not wait for them, because the last window
+asks for them only after the forward unit has passed its last sub-window
+(asserted in ``ptd_siso_array_chk``).
 
 7. Encoder
 ==========

@@ -217,6 +217,8 @@ the same way before it was built. The faults found are listed below.
      - None in the DMA, which keeps the R channel full during a combine load.
        The run keeps its floor of 1.11 and stays in the known issues while it
        misses. A steady-state figure is reported beside it, never instead.
+       With the first write-back overlapped (R21) the run gives 1.107 bits
+       per cycle (``make test-top``).
      - Top-level run ``throughput_harq``.
    * - R14
      - A completion transfer of eight records split at a memory boundary

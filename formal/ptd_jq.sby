@@ -28,7 +28,7 @@
 # then starts at once.
 #
 # Descriptor fields are fixed at zero, so every check fails K in three cycles
-# and the serial QPP test, up to 54 cycles, never runs. Its latency belongs to
+# and the QPP test, up to 30 cycles, never runs. Its latency belongs to
 # the checker, which is tested on its own, and ordering and flow control do not
 # depend on the outcome of a check.
 #

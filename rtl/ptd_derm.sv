@@ -57,13 +57,16 @@ module ptd_derm
   logic   copy_q;
   logic   handed_q;
   logic   combine;
+  logic   combine_next;
   logic   harq_on;
+  logic   harq_go;
   logic   read_err;
   logic   abort;
   logic   job_end;
 
   assign harq_on = HARQ_EN && (job_q.harq_mode == HARQ_STORE || job_q.harq_mode == HARQ_COMBINE);
   assign combine = HARQ_EN && (job_q.harq_mode == HARQ_COMBINE);
+  assign combine_next = HARQ_EN && (job_in.job.harq_mode == HARQ_COMBINE);
   assign job_end = (state_q == ST_OUT) || (state_q == ST_NOTE);
 
   // ===========================================================================
@@ -71,6 +74,7 @@ module ptd_derm
   // ===========================================================================
   logic setup_start;
   logic setup_done;
+  logic setup_pos_done;
   logic [WIN_COUNT_W-1:0] windows_eff;
   logic [SUBWIN_W-1:0] subwins;
   logic [LEN_W-1:0] last_steps;
@@ -97,6 +101,7 @@ module ptd_derm
       .punct_mask  (job_in.job.punct_mask),
       .punct_period(job_in.job.punct_period),
       .done        (setup_done),
+      .pos_done    (setup_pos_done),
       .windows_eff (windows_eff),
       .subwins     (subwins),
       .last_steps  (last_steps),
@@ -133,9 +138,12 @@ module ptd_derm
     end else begin
       unique case (in_state_q)
         // The read starts with the job, so the DMA buffer fills while the
-        // job still waits for its setup and a free half.
+        // job still waits for its setup and a free half. A combining job
+        // requests it together with the HARQ read. Requested alone, the input
+        // would take all eight DMA bursts, and the R channel would idle while
+        // the first HARQ bursts wait for a free one.
         RD_IDLE: begin
-          if (setup_start) begin
+          if ((setup_start && !combine_next) || harq_go) begin
             in_state_q <= RD_REQ;
           end
         end
@@ -178,7 +186,10 @@ module ptd_derm
   // ===========================================================================
   // Combining starts at the unit that holds K0, so the old buffer is read in
   // two transfers: from that unit to the end, then from zero up to it. The
-  // second is requested as soon as the first is accepted.
+  // second is requested as soon as the first is accepted. The first is
+  // requested as soon as the start position is known, well before the rest
+  // of the set-up, so that its bursts share the first DMA slots with the
+  // input read instead of queueing behind all of them.
   rd_state_e harq_state_q;
   logic harq_fire;
   logic harq_all_done;
@@ -215,7 +226,7 @@ module ptd_derm
           harq_open_q <= harq_open_q + 2'(harq_accept) - 2'(harq_end);
           unique case (harq_state_q)
             RD_IDLE: begin
-              if (state_q == ST_SETUP && setup_done && combine && !read_err) begin
+              if (harq_go) begin
                 harq_state_q  <= RD_REQ;
                 harq_second_q <= 1'b0;
               end
@@ -267,6 +278,8 @@ module ptd_derm
       assign harq_avail         = '0;
     end
   endgenerate
+
+  assign harq_go = (state_q == ST_SETUP) && setup_pos_done && combine && !read_err;
 
   // Error beat on either read
   assign read_err = (in_fire && in_rd.data_err) || (harq_fire && harq_rd.data_err);

@@ -20,6 +20,7 @@ module ptd_derm_setup
 
     // results, held until the next start
     output logic                      done,
+    output logic                      pos_done,
     output logic    [WIN_COUNT_W-1:0] windows_eff,
     output logic    [   SUBWIN_W-1:0] subwins,
     output logic    [      LEN_W-1:0] last_steps,
@@ -259,5 +260,8 @@ module ptd_derm_setup
   end
 
   assign done = !geo_busy_q && !pat_busy_q && !ext_busy_q;
+
+  // start_pos is final once the remainder steps begin
+  assign pos_done = !geo_busy_q || (step_q == STEP_W'(5) && rem_count_q != '0);
 
 endmodule

@@ -18,8 +18,11 @@ module ptd_jq_qpp
     output logic pass
 );
 
-  localparam int unsigned SUM_W = K_W + 2;
-  localparam int unsigned BIT_W = $clog2(K_W);
+  localparam int unsigned DIGITS = (K_W + 1) / 2;
+  localparam int unsigned Y_W = 2 * DIGITS;
+  localparam int unsigned SUM_W = K_W + 4;
+  localparam int unsigned DIGIT_W = $clog2(DIGITS);
+  localparam int unsigned MULTIPLES = 6;
 
   // f2^12 as ((f2^2 * f2)^2)^2
   localparam int unsigned PRODUCTS = 4;
@@ -28,10 +31,17 @@ module ptd_jq_qpp
   // ===========================================================================
   // Binary GCD
   // ===========================================================================
+  // Both odd: the difference is even and is halved in the same step. An
+  // operand with two low zero bits loses both at once.
   k_t   gcd_a;
   k_t   gcd_b;
   logic gcd_busy;
   logic gcd_one;
+  logic gcd_a_ge;
+  k_t   gcd_diff;
+
+  assign gcd_a_ge = gcd_a >= gcd_b;
+  assign gcd_diff = gcd_a_ge ? gcd_a - gcd_b : gcd_b - gcd_a;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -56,13 +66,13 @@ module ptd_jq_qpp
       gcd_b <= k;
     end else if (gcd_busy) begin
       if (!gcd_a[0]) begin
-        gcd_a <= gcd_a >> 1;
+        gcd_a <= gcd_a[1] ? gcd_a >> 1 : gcd_a >> 2;
       end else if (!gcd_b[0]) begin
-        gcd_b <= gcd_b >> 1;
-      end else if (gcd_a >= gcd_b) begin
-        gcd_a <= gcd_a - gcd_b;
+        gcd_b <= gcd_b[1] ? gcd_b >> 1 : gcd_b >> 2;
+      end else if (gcd_a_ge) begin
+        gcd_a <= gcd_diff >> 1;
       end else begin
-        gcd_b <= gcd_b - gcd_a;
+        gcd_b <= gcd_diff >> 1;
       end
     end
   end
@@ -70,33 +80,35 @@ module ptd_jq_qpp
   // ===========================================================================
   // Modular power
   // ===========================================================================
-  // Each product scans the multiplier MSB first. The running value stays
-  // below k, so 2 acc + x < 3k and at most two subtractions are needed.
-  k_t                mul_x;
-  k_t                mul_y;
-  k_t                acc;
-  k_t                k_reg;
-  logic [ SUM_W-1:0] k_twice;
-  logic [ BIT_W-1:0] bits_left;
-  logic [STEP_W-1:0] step;
-  logic              pow_busy;
-  logic              pow_zero;
+  // Each product scans the multiplier two bits at a time, MSB first. The
+  // running value stays below k, so 4 acc + 3 x < 7k and one of six multiples
+  // of k is subtracted. The sum carries a sign bit above 7k, because sum - 6k
+  // can fall below -2^15.
+  typedef logic [SUM_W-1:0] sum_t;
 
-  logic [ SUM_W-1:0] sum;
-  logic [ SUM_W-1:0] minus_k;
-  logic [ SUM_W-1:0] minus_2k;
-  k_t                acc_next;
+  k_t                 mul_x;
+  logic [    Y_W-1:0] mul_y;
+  k_t                 acc;
+  sum_t [MULTIPLES:1] k_times;
+  logic [DIGIT_W-1:0] digits_left;
+  logic [ STEP_W-1:0] step;
+  logic               pow_busy;
+  logic               pow_zero;
+
+  logic [        1:0] digit;
+  sum_t               sum;
+  sum_t [MULTIPLES:1] reduced;
+  k_t                 acc_next;
+
+  assign digit = mul_y[Y_W-1-:2];
 
   always_comb begin
-    sum      = {acc, 1'b0} + (mul_y[K_W-1] ? SUM_W'(mul_x) : '0);
-    minus_k  = sum - SUM_W'(k_reg);
-    minus_2k = sum - k_twice;
-    if (!minus_2k[SUM_W-1]) begin
-      acc_next = K_W'(minus_2k);
-    end else if (!minus_k[SUM_W-1]) begin
-      acc_next = K_W'(minus_k);
-    end else begin
-      acc_next = K_W'(sum);
+    sum = sum_t'({acc, 2'b00}) + (digit[1] ? sum_t'({mul_x, 1'b0}) : sum_t'(0)) +
+        (digit[0] ? sum_t'(mul_x) : sum_t'(0));
+    acc_next = K_W'(sum);
+    for (int j = 1; j <= int'(MULTIPLES); j++) begin
+      reduced[j] = sum - k_times[j];
+      if (!reduced[j][SUM_W-1]) acc_next = K_W'(reduced[j]);
     end
   end
 
@@ -107,7 +119,7 @@ module ptd_jq_qpp
     end else if (start) begin
       pow_busy <= 1'b1;
       pow_zero <= 1'b0;
-    end else if (pow_busy && bits_left == '0 && step == STEP_W'(PRODUCTS - 1)) begin
+    end else if (pow_busy && digits_left == '0 && step == STEP_W'(PRODUCTS - 1)) begin
       pow_busy <= 1'b0;
       pow_zero <= acc_next == '0;
     end
@@ -115,25 +127,26 @@ module ptd_jq_qpp
 
   always_ff @(posedge clk) begin
     if (start) begin
-      k_reg     <= k;
-      k_twice   <= {1'b0, k, 1'b0};
-      mul_x     <= f2;
-      mul_y     <= f2;
-      acc       <= '0;
-      bits_left <= BIT_W'(K_W - 1);
-      step      <= '0;
+      for (int j = 1; j <= int'(MULTIPLES); j++) begin
+        k_times[j] <= sum_t'(j) * sum_t'(k);
+      end
+      mul_x       <= f2;
+      mul_y       <= Y_W'(f2);
+      acc         <= '0;
+      digits_left <= DIGIT_W'(DIGITS - 1);
+      step        <= '0;
     end else if (pow_busy) begin
-      if (bits_left != '0) begin
-        acc       <= acc_next;
-        mul_y     <= mul_y << 1;
-        bits_left <= bits_left - 1'b1;
+      if (digits_left != '0) begin
+        acc         <= acc_next;
+        mul_y       <= mul_y << 2;
+        digits_left <= digits_left - 1'b1;
       end else begin
         // product done: f2^2 * f2, then square twice
-        acc       <= '0;
-        bits_left <= BIT_W'(K_W - 1);
-        step      <= step + 1'b1;
-        mul_x     <= acc_next;
-        mul_y     <= (step == '0) ? mul_x : acc_next;
+        acc         <= '0;
+        digits_left <= DIGIT_W'(DIGITS - 1);
+        step        <= step + 1'b1;
+        mul_x       <= acc_next;
+        mul_y       <= Y_W'((step == '0) ? mul_x : acc_next);
       end
     end
   end

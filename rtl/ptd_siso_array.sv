@@ -349,9 +349,12 @@ module ptd_siso_array
     end
   end
 
-  // Ready already in the cycle of done, so the next half-iteration can follow
-  assign ctl.ready = ((state == ARRAY_IDLE) || ctl.done) && tail_valid && (switch_delay == '0) &&
-                     !half.job_switch && (engine_busy == '0);
+  // Ready already in the cycle of done, so the next half-iteration can follow.
+  // The tail metrics are not waited for. They are ready seven cycles after
+  // the switch, and the last window asks for them only once the forward unit
+  // has passed its last sub-window, which the array checker asserts.
+  assign ctl.ready = ((state == ARRAY_IDLE) || ctl.done) && !half.job_switch &&
+                     (engine_busy == '0);
 
   // ===========================================================================
   // Channel rows

@@ -35,6 +35,9 @@ module ptd_siso_array_chk
     input logic [    ENGINES-1:0][ENGINE_W-1:0] pool_read_bank,
     input logic [    ENGINES-1:0]               pool_write,
     input logic [    ENGINES-1:0][ENGINE_W-1:0] pool_write_bank,
+    input logic [    ENGINES-1:0]               pool_end_req,
+    input logic [    ENGINES-1:0][         1:0] pool_end_source,
+    input logic                                 tail_valid,
 
     // Extrinsic streams
     input logic                               ext_rd_valid,
@@ -178,6 +181,15 @@ module ptd_siso_array_chk
     else $error("FAIL: engines %b write boundary store %0d together", writers, b);
   end
 
+  // A half-iteration starts without waiting for the tail metrics, so the last
+  // window must not ask for them before they are ready (source code 3 is the
+  // tail in the pool's source encoding)
+  for (genvar w = 0; w < ENGINES; w++) begin : g_tail
+    a_tail_ready :
+    assert property (pool_end_req[w] && pool_end_source[w] == 2'd3 |-> tail_valid)
+    else $error("FAIL: engine %0d took the tail metrics before they were ready", w);
+  end
+
   // ===========================================================================
   // Half-iteration timing
   // ===========================================================================
@@ -294,6 +306,9 @@ bind ptd_siso_array ptd_siso_array_chk u_chk (
     .pool_read_bank (u_pool.read_bank),
     .pool_write     (u_pool.write_pool),
     .pool_write_bank(u_pool.write_bank),
+    .pool_end_req   (u_pool.bend_req),
+    .pool_end_source(u_pool.source),
+    .tail_valid     (tail_valid),
     .ext_rd_valid   (ext_rd.valid),
     .ext_rd_ready   (ext_rd.ready),
     .ext_rd_addr    (ext_rd.addr),
