@@ -289,7 +289,7 @@ Bad QPP       f1 = 2                  BAD_FIELD, QPP
 Bad E         E = 0                   BAD_FIELD, E (after the QPP test)
 ============  ======================  ================================
 
-The serial QPP test would need up to 54 cycles per job. It is replaced in the
+The QPP test would need up to 30 cycles per job. It is replaced in the
 proof by ``formal/ptd_jq_qpp_stub.sv``, which answers 1 to 4 cycles after its
 start, at a free cycle, and passes exactly the pair f1 = 3, f2 = 10 at
 K = 40, as the real test does. The real test and its latency are covered by
