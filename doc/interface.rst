@@ -260,7 +260,8 @@ When a beat of a descriptor read returns SLVERR or DECERR, the descriptor
 holding the first failing beat completes with FETCH_ERR, and CONS advances
 past it. The descriptors before it in the same read run normally. The
 descriptors after it, and those of any later read of the same ring already
-requested, are discarded and read again. The outcome of each descriptor
+requested, are discarded and read again. The new read waits for ENABLE like
+any other, so nothing is read again while the ring is disabled. The outcome of each descriptor
 therefore depends only on the responses to its own beats, never on how
 descriptors were grouped into reads.
 
@@ -314,6 +315,12 @@ Two decode jobs on one HARQ buffer               The later job reads the data wr
                                                  job starts before the last write
                                                  response of the earlier job's HARQ
                                                  write-back.
+Two decode jobs on one HARQ buffer, the earlier  The later job still waits for the last
+job's write-back failed                          write response of the earlier write-back
+                                                 and then reads the buffer as memory holds
+                                                 it. Its data is undefined, as the earlier
+                                                 record's HARQ_STATE 2 says, and its status
+                                                 depends only on its own transfers.
 Two decode jobs with overlapping hard-decision   The later job's data is written after the
 or soft-output buffers                           earlier job's writes have completed, so the
                                                  later job's bytes remain.
@@ -811,7 +818,7 @@ The input read of a job fails               The job completes with DMA_ERR and
                                             transfer code 4. Later jobs, whose
                                             reads may already be in flight, run
                                             normally.
-The table read of a table-mode job fails    The job's remaining groups are
+The table read of a table-mode job fails    The job's remaining stages are
                                             skipped and it completes with DMA_ERR
                                             and transfer code 3. Later jobs run
                                             normally.
@@ -827,12 +834,12 @@ The output write of a job fails             The job completes with DMA_ERR and
 A DMA error on any transfer of a job ends the job with DMA_ERR. No further
 transfer is started for the job. Its transfers that have already started run
 to their end as section 2.4 describes, and their read data is discarded. Its
-remaining stages are skipped, and later jobs run normally. Hard-decision and soft-output
-buffers of such a job are undefined. A HARQ write-back can fail while its job
-already decodes. The decode then runs to its end, no output write is started,
-and the record carries DMA_ERR, the HARQ write-back transfer code and
-HARQ_STATE 2. A descriptor that cannot be read
-completes its ring index with FETCH_ERR. No error of a job stops the queue.
+remaining stages are skipped, and later jobs run normally. Hard-decision and
+soft-output buffers of such a job are undefined. A HARQ write-back can fail
+while its job already decodes. The decode then runs to its end, no output
+write is started, and the record carries DMA_ERR, the HARQ write-back
+transfer code and HARQ_STATE 2. A descriptor that cannot be read completes
+its ring index with FETCH_ERR. No error of a job stops the queue.
 
 Every resource a job holds (its channel-store half, the table RAM, its
 hard-decision set and its job slot) is released when the job leaves the
