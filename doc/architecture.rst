@@ -396,10 +396,13 @@ crossbars, so any lane reaches any sub-bank. In table mode, collisions are
 served one access per sub-bank per cycle and the array waits for the beat.
 ``ptd_ext_store`` holds the 16 extrinsic sub-banks, the two hard-decision sets
 and, in builds with soft output, the two soft-output sets. The hard-decision
-sets are flops sliced by sub-bank, so each slice takes at most one write per
-cycle, and a natural-order 64-bit word is assembled by a group select and a
-bank select. Each set keeps the geometry of the job that wrote it, because the
-output stage reads it after the next job has switched in.
+sets are sliced by sub-bank, so each slice takes at most one write per cycle.
+Each slice is a 32x32 RAM with a bit write mask that holds both sets, one
+32-pair group per row, and a natural-order 64-bit word takes one row from
+every slice and a bank select. The CRC check and the output stage read
+independently, so each has its own copy of the 16 slice RAMs. Each set keeps
+the geometry of the job that wrote it, because the output stage reads it
+after the next job has switched in.
 
 6.4 Iteration control
 ---------------------
@@ -661,13 +664,16 @@ Unit               Array                       Bits    Reason for flops
 ``ptd_agu_table``  ``seen`` (16 x 384)         6,144   Cleared in one cycle at every table load, and 16
                                                        bits are tested and set per cycle with the result
                                                        needed in the same cycle. A macro has neither the
-                                                       clear nor the same-cycle read.
+                                                       clear nor the same-cycle read, and the 16 banks of
+                                                       384 bits would each need a macro of their own.
 ``ptd_enc_lanes``  ``seen`` (8 x 768)          6,144   Cleared at every job start, and two marks per bank
                                                        and cycle are tested against the current contents,
                                                        which a one-write macro cannot take.
-``ptd_ext_store``  ``hd_bits`` (2 x 16 x 416)  13,312  None. The planned mapping is one 32x32 masked RAM
-                                                       per slice and reader (32 fakeregfile_32x46 macros).
 =================  ==========================  ======  ===================================================
+
+The hard-decision sets of ``ptd_ext_store`` (13,312 bits) are held in 32
+``ptd_ram_1r1w_mask`` instances of 32x32, one per slice and reader, which map
+onto fakeregfile_32x46 macros.
 
 9. Build options
 ================

@@ -25,8 +25,6 @@ module ptd_ext_store
   localparam int unsigned HD_GRP_W = $clog2(HD_GROUPS);
   localparam int unsigned SETS = 2;
 
-  typedef logic [EXT_SUBBANKS-1:0][HD_GROUPS-1:0][HD_BITS-1:0] hd_set_t;
-
   // ===========================================================================
   // Extrinsic sub-banks
   // ===========================================================================
@@ -69,18 +67,19 @@ module ptd_ext_store
   // ===========================================================================
   // Hard-decision sets
   // ===========================================================================
-  // Slice s holds the decisions of sub-bank s. Pair p sits at bit p mod 32 of
-  // group p/32 - bank_start/32, so any 64-bit word in natural order takes one
-  // group from each slice.
-  hd_set_t [SETS-1:0] hd_bits;
+  // Pair p of sub-bank s sits at bit p mod 32 of group p/32 - bank_start/32,
+  // so any 64-bit word in natural order takes one group from each slice. Each
+  // reader has its own copy of the sets.
+  logic [EXT_SUBBANKS-1:0][HD_GRP_W-1:0] hd_group_of;
+  logic [EXT_SUBBANKS-1:0][HD_BIT_W-1:0] hd_bit_of;
+  logic [EXT_SUBBANKS-1:0]               hd_value;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int s = 0; s < EXT_SUBBANKS; s++) begin
-      if (banks.wr_en[s]) begin
-        hd_bits[banks.wr_set][s][
-            hd_group(banks.wr_pair[s][PAIR_W-1:HD_BIT_W], banks.bank_start[s/2][PAIR_W-1:HD_BIT_W])]
-            [banks.wr_pair[s][HD_BIT_W-1:0]] <= banks.wr_entry[s].hd;
-      end
+      hd_group_of[s] =
+          hd_group(banks.wr_pair[s][PAIR_W-1:HD_BIT_W], banks.bank_start[s/2][PAIR_W-1:HD_BIT_W]);
+      hd_bit_of[s] = banks.wr_pair[s][HD_BIT_W-1:0];
+      hd_value[s] = banks.wr_entry[s].hd;
     end
   end
 
@@ -93,7 +92,11 @@ module ptd_ext_store
       .HD_GROUPS(HD_GROUPS)
   ) u_crc_port (
       .clk      (clk),
-      .hd_bits  (hd_bits),
+      .wr_en    (banks.wr_en),
+      .wr_set   (banks.wr_set),
+      .wr_group (hd_group_of),
+      .wr_bit   (hd_bit_of),
+      .wr_hd    (hd_value),
       .set_k    (set_k),
       .set_start(set_start),
       .re       (crc_rd.re),
@@ -106,7 +109,11 @@ module ptd_ext_store
       .HD_GROUPS(HD_GROUPS)
   ) u_out_port (
       .clk      (clk),
-      .hd_bits  (hd_bits),
+      .wr_en    (banks.wr_en),
+      .wr_set   (banks.wr_set),
+      .wr_group (hd_group_of),
+      .wr_bit   (hd_bit_of),
+      .wr_hd    (hd_value),
       .set_k    (set_k),
       .set_start(set_start),
       .re       (out_rd.re),
