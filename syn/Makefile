@@ -12,13 +12,15 @@ PNR_UNITS ?= ptd_csr_flat ptd_job_queue_flat ptd_iter_ctrl_flat ptd_output_flat 
              ptd_agu_flat ptd_llr_store_flat ptd_ext_store_flat ptd_derm_flat \
              ptd_perm_net_flat ptd_dma_flat ptd_encoder_flat ptd_siso_engine
 
-.PHONY: synth floorplan pnr pnr-all timing
+.PHONY: synth floorplan pnr pnr-all timing units
 
-# Synthesis followed by the setup summary at the slow corner
+# Synthesis followed by the setup summary at the slow corner and the unit
+# breakdown
 synth:
 	test -n "$(FLOW_HOME)"
 	$(FLOW) synth
 	$(MAKE) timing TIMING_STAGE=1_synth
+	$(MAKE) units UNITS_STAGE=1_synth
 
 floorplan:
 	$(FLOW) floorplan
@@ -46,3 +48,10 @@ TIMING_STAGE ?= 1_synth
 timing:
 	$(FLOW) run RUN_SCRIPT=$(abspath timing.tcl) TIMING_STAGE=$(TIMING_STAGE) \
 	  RUN_LOG_NAME_STEM=timing_$(TIMING_STAGE)
+
+# Cells, flops, macros and area of each unit, and the largest flop registers
+UNITS_STAGE  ?= 1_synth
+UNITS_EXPAND ?= u_siso_array
+units:
+	$(FLOW) run RUN_SCRIPT=$(abspath units.tcl) UNITS_STAGE=$(UNITS_STAGE) \
+	  UNITS_EXPAND="$(UNITS_EXPAND)" RUN_LOG_NAME_STEM=units_$(UNITS_STAGE)
