@@ -17,8 +17,9 @@ from the interface specification, never from the design. Bound checker
 modules in ``rtl/chk`` hold the concurrent assertions and stay on in every
 run.
 
-The test targets are listed below. Each runs in ``make test``, and
-``make coverage`` runs them again with coverage instrumentation.
+The test targets are listed below. Each runs in ``make test``. With
+``COVERAGE=1``, which ``make ci`` sets, the same targets are built with
+coverage instrumentation and each test still runs once.
 
 ==============  ================================================================
 Target          Testbench and runs
@@ -42,18 +43,23 @@ Target          Testbench and runs
 2.1 Method
 ----------
 
-``make coverage`` builds every unit and top-level testbench again under
+``make test COVERAGE=1`` builds every unit and top-level testbench under
 ``build/cov`` with Verilator ``--coverage-line --coverage-user`` and runs the
-test lists of ``make test`` unchanged, in parallel. Each run writes its own
-data file, named at the start of the run by ``dv/cov/ptd_cov_file.cpp``
-through a small module bound into each testbench top. The data files are
-merged with ``verilator_coverage`` and checked by ``dv/cov/cov_report.py``,
-which also writes the annotated sources to ``build/cov/annotate``.
+test lists of ``make test`` unchanged, in parallel. ``make ci`` sets
+``COVERAGE=1``, so its tests leave the data that its coverage report reads,
+and ``make coverage`` alone runs the instrumented tests and then the report.
+Each run writes its own data file, named at the start of the run by
+``dv/cov/ptd_cov_file.cpp`` through a small module bound into each testbench
+top. The data files are merged with ``verilator_coverage`` and checked by
+``dv/cov/cov_report.py``, which also writes the annotated sources to
+``build/cov/annotate``. The old data is removed before the runs start, so the
+report never reads a previous run.
 
 Only the files ``rtl/*.sv`` are counted. Bound checkers (``rtl/chk``), the
-ASAP7 macro glue (``rtl/asap7``), the macro models and the testbench are not.
-Code of a build option counts in the build that contains it, so the default
-and the minimal build together cover both sides of each option.
+ASAP7 macro glue (``rtl/asap7``), the macro models, the cover modules and the
+testbench are not. Code of a build option counts in the build that contains
+it, so the default and the minimal build together cover both sides of each
+option.
 
 The figures are computed from the Verilator coverage points as follows:
 
@@ -69,30 +75,44 @@ A point is identified by file, line, column and kind. The instances of a
 module, its parameterizations and the builds that contain it share one point,
 which counts as reached when any of them reached it.
 
-The target fails when a test target fails (a run listed in
-``dv/tests/known_fail.txt`` counts as it does in ``make test``), when a
-target leaves no data, when a run leaves a ``coverage.dat`` of its own or a
-data file without its command line, when a data line cannot be parsed, when
-an exclusion matches no point, when a cover point is not hit or is missing
-from this plan or from the data, and when line or branch coverage is below
-90%. A run that stops on an assertion writes no data. Only the bound-checker
-runs of ``test-siso`` stop this way, and they are listed in the report.
+The report fails in each of the following cases:
+
+* a test target fails (a run listed in ``dv/tests/known_fail.txt`` counts as
+  it does in ``make test``),
+* a target that simulates RTL, or a run of ``dv/tests/top_tests.txt``, leaves
+  no data,
+* a run stops without writing its data, except the two bound-checker runs of
+  ``test-siso`` that must stop and the runs of ``known_fail.txt``,
+* a run leaves a ``coverage.dat`` of its own or a data file without its
+  command line,
+* a data line cannot be parsed or an exclusion matches no point,
+* a cover point is not hit, or is missing from this plan or from the data,
+* line or branch coverage is below 90%.
 
 2.2 Results
 -----------
 
-The results below were measured by ``make coverage``.
+The results below were measured by ``make coverage`` with ``JOBS=2`` and
+``TOP_JOBS=2`` on a shared machine under heavy load. ``test-jq`` failed in
+that run because its C++ compile ran out of memory, so the figures hold no
+data of the job-queue unit testbench, and the report fails on that target
+and on the one point below that was not hit.
 
-==========================  ====================================  ==============
-Quantity                    Result                                Target
-==========================  ====================================  ==============
-Line coverage               892 of 915 points, 97.49%             at least 90%
-Branch coverage             1585 of 1617 points, 98.02%           at least 90%
-Cover points hit            81 of 81                              all
-Excluded points             0
-Runs with data              130
-Wall time, JOBS=2           3289 s on a shared machine            about 10 min
-==========================  ====================================  ==============
+==================================  ==================================  ==============
+Quantity                            Result                              Target
+==================================  ==================================  ==============
+Line coverage                       916 of 939 points, 97.55%           at least 90%
+Branch coverage                     1665 of 1696 points, 98.17%         at least 90%
+Cover points hit                    88 of 89                            all
+Excluded points                     0
+Runs with data                      163
+make test with coverage, JOBS=2     6318 s
+make test without coverage          not measured
+==================================  ==================================  ==============
+
+``ptd_cov_cpl.c_cpl_error_write_queued`` was not hit by the top-level runs.
+The job-queue test fails the first record write that carries several
+records, which can reach it, but its data is missing from this run.
 
 3. Cover points
 ===============
@@ -104,103 +124,111 @@ module and the property label without the instance path. Every point is
 written out on its own, because Verilator merges the points of the
 iterations of a generate loop into one. Points on completion records
 decode the record as it is handed to the AXI4 manager. Points on jobs count
-decode jobs that completed with status OK. The last column names a run that
+decode jobs that completed with status OK. The points of ``ptd_cov_fetch``,
+``ptd_cov_cpl`` and ``ptd_cov_dma`` watch the descriptor read-ahead, the
+record writes and the transfer queue of each DMA client. The last column names a run that
 hits the point, as the report of ``make coverage`` lists them.
 
-=========================================  ==============================================================  ============================
-Cover point                                Condition                                                       Hit by
-=========================================  ==============================================================  ============================
-``ptd_cov_top.c_status_ok``                Record with status 0 (OK)                                       top backtoback
-``ptd_cov_top.c_status_bad_field``         Record with status 1 (BAD_FIELD)                                top bad_db
-``ptd_cov_top.c_status_unsupported``       Record with status 2 (UNSUPPORTED)                              top badparam_reduced
-``ptd_cov_top.c_status_bad_table``         Record with status 3 (BAD_TABLE)                                top job_errors
-``ptd_cov_top.c_status_dma_err``           Record with status 4 (DMA_ERR)                                  top dma_err_harq_wb
-``ptd_cov_top.c_status_fetch_err``         Record with status 5 (FETCH_ERR)                                top fetch_err
-``ptd_cov_top.c_bad_field_op``             BAD_FIELD with field 1 (OP)                                     top badparam
-``ptd_cov_top.c_bad_field_k``              BAD_FIELD with field 2 (K)                                      top bad_db
-``ptd_cov_top.c_bad_field_windows``        BAD_FIELD with field 3 (WINDOWS)                                top badparam
-``ptd_cov_top.c_bad_field_memory``         BAD_FIELD with field 4 (MEMORY)                                 top badparam
-``ptd_cov_top.c_bad_field_poly_fb``        BAD_FIELD with field 5 (POLY_FB)                                top badparam
-``ptd_cov_top.c_bad_field_poly_ff``        BAD_FIELD with field 6 (POLY_FF)                                top badparam
-``ptd_cov_top.c_bad_field_qpp``            BAD_FIELD with field 8 (QPP)                                    top badparam
-``ptd_cov_top.c_bad_field_e``              BAD_FIELD with field 9 (E)                                      top badparam
-``ptd_cov_top.c_bad_field_k0``             BAD_FIELD with field 10 (K0)                                    top badparam
-``ptd_cov_top.c_bad_field_mask``           BAD_FIELD with field 11 (MASK)                                  top badparam
-``ptd_cov_top.c_bad_field_harq_mode``      BAD_FIELD with field 12 (HARQ_MODE)                             top badparam
-``ptd_cov_top.c_bad_field_in_shift``       BAD_FIELD with field 14 (IN_SHIFT)                              top badparam
-``ptd_cov_top.c_bad_field_half_limit``     BAD_FIELD with field 15 (HALF_LIMIT)                            top badparam
-``ptd_cov_top.c_bad_field_min_half``       BAD_FIELD with field 16 (MIN_HALF)                              top badparam
-``ptd_cov_top.c_bad_field_crc``            BAD_FIELD with field 17 (CRC)                                   top badparam
-``ptd_cov_top.c_bad_field_scale``          BAD_FIELD with field 18 (SCALE)                                 top badparam
-``ptd_cov_top.c_bad_field_addr``           BAD_FIELD with field 19 (ADDR)                                  top badparam
-``ptd_cov_top.c_unsupported_op``           UNSUPPORTED with field 1 (OP)                                   top badparam_reduced
-``ptd_cov_top.c_unsupported_ilv_mode``     UNSUPPORTED with field 7 (ILV_MODE)                             top badparam_reduced
-``ptd_cov_top.c_unsupported_harq_mode``    UNSUPPORTED with field 12 (HARQ_MODE)                           top badparam_reduced
-``ptd_cov_top.c_unsupported_soft_out``     UNSUPPORTED with field 13 (SOFT_OUT)                            top badparam_reduced
-``ptd_cov_top.c_dma_err_input``            DMA_ERR on transfer 1 (input LLR read)                          top dma_err_input
-``ptd_cov_top.c_dma_err_harq_read``        DMA_ERR on transfer 2 (HARQ read)                               top dma_err_input
-``ptd_cov_top.c_dma_err_table``            DMA_ERR on transfer 3 (table read)                              top dma_err_input
-``ptd_cov_top.c_dma_err_encoder_input``    DMA_ERR on transfer 4 (encoder input read)                      top dma_err_input
-``ptd_cov_top.c_dma_err_harq_write``       DMA_ERR on transfer 8 (HARQ write-back)                         top dma_err_harq_wb
-``ptd_cov_top.c_dma_err_hard``             DMA_ERR on transfer 9 (hard-decision write)                     top dma_err_input
-``ptd_cov_top.c_dma_err_soft``             DMA_ERR on transfer 10 (soft-output write)                      top dma_err_input
-``ptd_cov_top.c_dma_err_encoder_output``   DMA_ERR on transfer 11 (encoder output write)                   top dma_err_input
-``ptd_cov_top.c_fetch_err_descriptor``     FETCH_ERR on transfer 0 (descriptor fetch)                      top fetch_err
-``ptd_cov_top.c_stop_limit``               Decode record OK, stop reason 0 (half-iteration limit reached)  top backtoback
-``ptd_cov_top.c_stop_crc``                 Decode record OK, stop reason 1 (early stop by CRC)             top dec_zero
-``ptd_cov_top.c_stop_stability``           Decode record OK, stop reason 2 (early stop by stability)       top dec_zero
-``ptd_cov_top.c_minimal_build``            Decode record OK in the build without the four options          top badparam_reduced
-``ptd_cov_top.c_read_err_descriptor``      Error response on read ID 0 (descriptor fetch)                  top fetch_err
-``ptd_cov_top.c_read_err_input``           Error response on read ID 1 (input LLRs)                        top dma_err_input
-``ptd_cov_top.c_read_err_harq``            Error response on read ID 2 (HARQ read)                         top dma_err_input
-``ptd_cov_top.c_read_err_table``           Error response on read ID 3 (interleaver table)                 top dma_err_input
-``ptd_cov_top.c_read_err_encoder``         Error response on read ID 4 (encoder input)                     top dma_err_input
-``ptd_cov_top.c_write_err_harq``           Error response on write ID 0 (HARQ write-back)                  top dma_err_harq_wb
-``ptd_cov_top.c_write_err_hard``           Error response on write ID 1 (hard decisions)                   top dma_err_input
-``ptd_cov_top.c_write_err_soft``           Error response on write ID 2 (soft output)                      top dma_err_input
-``ptd_cov_top.c_write_err_record``         Error response on write ID 3 (completion records)               top cpl_retry_count
-``ptd_cov_top.c_write_err_encoder``        Error response on write ID 4 (encoder output)                   top dma_err_input
-``ptd_cov_top.c_irq_count``                IRQ_STATUS.COUNT set                                            top bad_db
-``ptd_cov_top.c_irq_timer``                IRQ_STATUS.TIMER set                                            top irq_preempt
-``ptd_cov_top.c_irq_error``                IRQ_STATUS.ERROR set                                            top bad_db
-``ptd_cov_top.c_irq_cpl_write``            IRQ_STATUS.CPL_WRITE set                                        top cpl_retry_count
-``ptd_cov_top.c_cpl_full_stall``           Completion ring full with a finished job waiting                top cpl_full_2
-``ptd_cov_top.c_windows_1``                Decode job with M = 1                                           top backtoback
-``ptd_cov_top.c_windows_2``                Decode job with M = 2                                           top backtoback
-``ptd_cov_top.c_windows_4``                Decode job with M = 4                                           top backtoback
-``ptd_cov_top.c_windows_8``                Decode job with M = 8                                           top backtoback
-``ptd_cov_check.c_auto_windows_8``         WINDOWS 0 chosen as 8 (16 divides K)                            jq
-``ptd_cov_check.c_auto_windows_4``         WINDOWS 0 chosen as 4                                           jq
-``ptd_cov_top.c_memory_2``                 Decode job with memory 2                                        top backtoback
-``ptd_cov_top.c_memory_3``                 Decode job with memory 3                                        top backtoback
-``ptd_cov_top.c_k_40``                     Decode job with K = 40                                          top backtoback
-``ptd_cov_top.c_k_6144``                   Decode job with K = 6,144                                       top backtoback
-``ptd_cov_top.c_period_1``                 Decode job with PUNCT_PERIOD 1                                  top backtoback
-``ptd_cov_top.c_period_32``                Decode job with PUNCT_PERIOD 32                                 top badparam
-``ptd_cov_top.c_repetition_2_wraps``       Decode job with E > 2T (two or more wraps)                      top badparam
-``ptd_cov_top.c_harq_off``                 Decode job with HARQ off                                        top backtoback
-``ptd_cov_top.c_harq_store``               Decode job with HARQ store                                      top dec_zero
-``ptd_cov_top.c_harq_combine``             Decode job with HARQ combine                                    top dec_zero
-``ptd_cov_perm.c_table_read_queue_full``   Table mode, every read lane of a beat queued, some blocked      perm rate
-``ptd_cov_perm.c_table_read_stall``        Table mode, next read beat stalled by conflicts                 perm rate
-``ptd_cov_perm.c_table_write_queue_full``  Table mode, every write lane of a beat queued, some blocked     perm rate
-``ptd_cov_perm.c_table_write_stall``       Table mode, write beat stalled (array waits)                    perm reset
-``ptd_cov_iter.c_reset_idle``              Reset in iteration-control state IDLE                           top reset_idle
-``ptd_cov_iter.c_reset_start``             Reset in iteration-control state START                          top reset_sweep
-``ptd_cov_iter.c_reset_run``               Reset in iteration-control state RUN                            top reset_mid_half
-``ptd_cov_iter.c_reset_drain``             Reset in iteration-control state DRAIN                          top reset_sweep
-``ptd_cov_iter.c_reset_check``             Reset in iteration-control state CHECK                          top reset_sweep
-``ptd_cov_iter.c_reset_finish``            Reset in iteration-control state FINISH                         top reset_sweep
-=========================================  ==============================================================  ============================
+===========================================  ==============================================================  ============================
+Cover point                                  Condition                                                       Hit by
+===========================================  ==============================================================  ============================
+``ptd_cov_top.c_status_ok``                  Record with status 0 (OK)                                       top backtoback
+``ptd_cov_top.c_status_bad_field``           Record with status 1 (BAD_FIELD)                                top bad_db
+``ptd_cov_top.c_status_unsupported``         Record with status 2 (UNSUPPORTED)                              top badparam_reduced
+``ptd_cov_top.c_status_bad_table``           Record with status 3 (BAD_TABLE)                                top job_errors
+``ptd_cov_top.c_status_dma_err``             Record with status 4 (DMA_ERR)                                  top dma_err_harq_wb
+``ptd_cov_top.c_status_fetch_err``           Record with status 5 (FETCH_ERR)                                top fetch_err
+``ptd_cov_top.c_bad_field_op``               BAD_FIELD with field 1 (OP)                                     top badparam
+``ptd_cov_top.c_bad_field_k``                BAD_FIELD with field 2 (K)                                      top bad_db
+``ptd_cov_top.c_bad_field_windows``          BAD_FIELD with field 3 (WINDOWS)                                top badparam
+``ptd_cov_top.c_bad_field_memory``           BAD_FIELD with field 4 (MEMORY)                                 top badparam
+``ptd_cov_top.c_bad_field_poly_fb``          BAD_FIELD with field 5 (POLY_FB)                                top badparam
+``ptd_cov_top.c_bad_field_poly_ff``          BAD_FIELD with field 6 (POLY_FF)                                top badparam
+``ptd_cov_top.c_bad_field_qpp``              BAD_FIELD with field 8 (QPP)                                    top badparam
+``ptd_cov_top.c_bad_field_e``                BAD_FIELD with field 9 (E)                                      top badparam
+``ptd_cov_top.c_bad_field_k0``               BAD_FIELD with field 10 (K0)                                    top badparam
+``ptd_cov_top.c_bad_field_mask``             BAD_FIELD with field 11 (MASK)                                  top badparam
+``ptd_cov_top.c_bad_field_harq_mode``        BAD_FIELD with field 12 (HARQ_MODE)                             top badparam
+``ptd_cov_top.c_bad_field_in_shift``         BAD_FIELD with field 14 (IN_SHIFT)                              top badparam
+``ptd_cov_top.c_bad_field_half_limit``       BAD_FIELD with field 15 (HALF_LIMIT)                            top badparam
+``ptd_cov_top.c_bad_field_min_half``         BAD_FIELD with field 16 (MIN_HALF)                              top badparam
+``ptd_cov_top.c_bad_field_crc``              BAD_FIELD with field 17 (CRC)                                   top badparam
+``ptd_cov_top.c_bad_field_scale``            BAD_FIELD with field 18 (SCALE)                                 top badparam
+``ptd_cov_top.c_bad_field_addr``             BAD_FIELD with field 19 (ADDR)                                  top badparam
+``ptd_cov_top.c_unsupported_op``             UNSUPPORTED with field 1 (OP)                                   top badparam_reduced
+``ptd_cov_top.c_unsupported_ilv_mode``       UNSUPPORTED with field 7 (ILV_MODE)                             top badparam_reduced
+``ptd_cov_top.c_unsupported_harq_mode``      UNSUPPORTED with field 12 (HARQ_MODE)                           top badparam_reduced
+``ptd_cov_top.c_unsupported_soft_out``       UNSUPPORTED with field 13 (SOFT_OUT)                            top badparam_reduced
+``ptd_cov_top.c_dma_err_input``              DMA_ERR on transfer 1 (input LLR read)                          top dma_err_input
+``ptd_cov_top.c_dma_err_harq_read``          DMA_ERR on transfer 2 (HARQ read)                               top dma_err_input
+``ptd_cov_top.c_dma_err_table``              DMA_ERR on transfer 3 (table read)                              top dma_err_input
+``ptd_cov_top.c_dma_err_encoder_input``      DMA_ERR on transfer 4 (encoder input read)                      top dma_err_input
+``ptd_cov_top.c_dma_err_harq_write``         DMA_ERR on transfer 8 (HARQ write-back)                         top dma_err_harq_wb
+``ptd_cov_top.c_dma_err_hard``               DMA_ERR on transfer 9 (hard-decision write)                     top dma_err_input
+``ptd_cov_top.c_dma_err_soft``               DMA_ERR on transfer 10 (soft-output write)                      top dma_err_input
+``ptd_cov_top.c_dma_err_encoder_output``     DMA_ERR on transfer 11 (encoder output write)                   top dma_err_input
+``ptd_cov_top.c_fetch_err_descriptor``       FETCH_ERR on transfer 0 (descriptor fetch)                      top fetch_err
+``ptd_cov_top.c_stop_limit``                 Decode record OK, stop reason 0 (half-iteration limit reached)  top backtoback
+``ptd_cov_top.c_stop_crc``                   Decode record OK, stop reason 1 (early stop by CRC)             top dec_zero
+``ptd_cov_top.c_stop_stability``             Decode record OK, stop reason 2 (early stop by stability)       top dec_zero
+``ptd_cov_top.c_minimal_build``              Decode record OK in the build without the four options          top badparam_reduced
+``ptd_cov_top.c_read_err_descriptor``        Error response on read ID 0 (descriptor fetch)                  top fetch_err
+``ptd_cov_top.c_read_err_input``             Error response on read ID 1 (input LLRs)                        top dma_err_input
+``ptd_cov_top.c_read_err_harq``              Error response on read ID 2 (HARQ read)                         top dma_err_input
+``ptd_cov_top.c_read_err_table``             Error response on read ID 3 (interleaver table)                 top dma_err_input
+``ptd_cov_top.c_read_err_encoder``           Error response on read ID 4 (encoder input)                     top dma_err_input
+``ptd_cov_top.c_write_err_harq``             Error response on write ID 0 (HARQ write-back)                  top dma_err_harq_wb
+``ptd_cov_top.c_write_err_hard``             Error response on write ID 1 (hard decisions)                   top dma_err_input
+``ptd_cov_top.c_write_err_soft``             Error response on write ID 2 (soft output)                      top dma_err_input
+``ptd_cov_top.c_write_err_record``           Error response on write ID 3 (completion records)               top cpl_retry_count
+``ptd_cov_top.c_write_err_encoder``          Error response on write ID 4 (encoder output)                   top dma_err_input
+``ptd_cov_top.c_irq_count``                  IRQ_STATUS.COUNT set                                            top bad_db
+``ptd_cov_top.c_irq_timer``                  IRQ_STATUS.TIMER set                                            top irq_preempt
+``ptd_cov_top.c_irq_error``                  IRQ_STATUS.ERROR set                                            top bad_db
+``ptd_cov_top.c_irq_cpl_write``              IRQ_STATUS.CPL_WRITE set                                        top cpl_retry_count
+``ptd_cov_top.c_cpl_full_stall``             Completion ring full with a finished job waiting                top cpl_full_2
+``ptd_cov_top.c_windows_1``                  Decode job with M = 1                                           top backtoback
+``ptd_cov_top.c_windows_2``                  Decode job with M = 2                                           top backtoback
+``ptd_cov_top.c_windows_4``                  Decode job with M = 4                                           top backtoback
+``ptd_cov_top.c_windows_8``                  Decode job with M = 8                                           top backtoback
+``ptd_cov_check.c_auto_windows_8``           WINDOWS 0 chosen as 8 (16 divides K)                            jq
+``ptd_cov_check.c_auto_windows_4``           WINDOWS 0 chosen as 4                                           jq
+``ptd_cov_top.c_memory_2``                   Decode job with memory 2                                        top backtoback
+``ptd_cov_top.c_memory_3``                   Decode job with memory 3                                        top backtoback
+``ptd_cov_top.c_k_40``                       Decode job with K = 40                                          top backtoback
+``ptd_cov_top.c_k_6144``                     Decode job with K = 6,144                                       top backtoback
+``ptd_cov_top.c_period_1``                   Decode job with PUNCT_PERIOD 1                                  top backtoback
+``ptd_cov_top.c_period_32``                  Decode job with PUNCT_PERIOD 32                                 top badparam
+``ptd_cov_top.c_repetition_2_wraps``         Decode job with E > 2T (two or more wraps)                      top badparam
+``ptd_cov_top.c_harq_off``                   Decode job with HARQ off                                        top backtoback
+``ptd_cov_top.c_harq_store``                 Decode job with HARQ store                                      top dec_zero
+``ptd_cov_top.c_harq_combine``               Decode job with HARQ combine                                    top dec_zero
+``ptd_cov_perm.c_table_read_queue_full``     Table mode, every read lane of a beat queued, some blocked      perm rate
+``ptd_cov_perm.c_table_read_stall``          Table mode, next read beat stalled by conflicts                 perm rate
+``ptd_cov_perm.c_table_write_queue_full``    Table mode, every write lane of a beat queued, some blocked     perm rate
+``ptd_cov_perm.c_table_write_stall``         Table mode, write beat stalled (array waits)                    perm reset
+``ptd_cov_iter.c_reset_idle``                Reset in iteration-control state IDLE                           top reset_idle
+``ptd_cov_iter.c_reset_start``               Reset in iteration-control state START                          top reset_sweep
+``ptd_cov_iter.c_reset_run``                 Reset in iteration-control state RUN                            top reset_mid_half
+``ptd_cov_iter.c_reset_drain``               Reset in iteration-control state DRAIN                          top reset_sweep
+``ptd_cov_iter.c_reset_check``               Reset in iteration-control state CHECK                          top reset_sweep
+``ptd_cov_iter.c_reset_finish``              Reset in iteration-control state FINISH                         top reset_sweep
+``ptd_cov_fetch.c_fetch_several_descs``      One descriptor read fetches two or more descriptors             top backtoback
+``ptd_cov_fetch.c_fetch_reads_in_flight``    Two or more descriptor reads in flight                          top backtoback
+``ptd_cov_fetch.c_fetch_error_read_queued``  Descriptor read fails with a further read in flight             top fetch_err
+``ptd_cov_cpl.c_cpl_several_records``        One record write carries two or more records                    top badparam
+``ptd_cov_cpl.c_cpl_writes_in_flight``       Two or more record writes in flight                             top badparam
+``ptd_cov_cpl.c_cpl_error_write_queued``     Record write fails with a further write in flight               not hit
+``ptd_cov_dma.c_read_error_queued``          First error of a read transfer, another transfer held           dma amber
+``ptd_cov_dma.c_write_error_queued``         First error of a write transfer, another transfer held          dma amber
+===========================================  ==============================================================  ============================
 
 4. Exclusions
 =============
 
 Excluded points are listed in ``dv/cov/exclusions.txt``, one source line each
-with its reason. The table below gives them.
-
-No point is excluded. The file holds only its header, and the report lists
-every row it applies with its reason.
+with its reason, and the report prints every row it applies. No point is
+excluded, so the file holds only its header.
 
 5. Tests added for coverage
 ===========================
@@ -221,3 +249,178 @@ Run                What it adds
                    automatic window choice of 8, and period 1 on memory 2
                    with two windows and a start offset
 =================  ===========================================================
+
+6. Formal proofs
+================
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``, one run per task.
+Up to four tasks run side by side (``make -j4 formal``), the longest first. A
+task passes only when SymbiYosys reports PASS. A failed property, an engine
+that stops undecided and a run past its 20-minute limit each fail the target.
+Every task prints its result, mode, depth and wall time.
+
+6.1 QPP generator
+-----------------
+
+``ptd_agu_formal`` starts ``ptd_agu`` on one K and window count per task, with
+f1 and f2 free among the legal coefficients of that K, and follows one
+half-iteration. Every cycle must carry addresses that follow the QPP formula,
+lie below K, differ from each other and from every earlier address, and fall
+in different sub-banks. The half-iteration must end by FINISH_BY with every
+address of 0 to K - 1 seen. Each task is bounded at FINISH_BY + 2 cycles, so
+the whole half-iteration lies inside the bound.
+
+6.2 Job queue
+-------------
+
+The job-queue proof is split at the job tokens, which keeps each model
+small. ``ptd_jq_formal`` covers fetch, the prefetch queues and the checks up
+to the tokens handed to the decode and encode paths. ``ptd_jq_cpl_formal``
+covers ``ptd_jq_complete`` from the finished jobs to CPL_PROD. The sizes are
+reduced by parameter as given below.
+
+=================  ===================  ===========================
+Parameter          ``ptd_jq_formal``    ``ptd_jq_cpl_formal``
+=================  ===================  ===========================
+Ring entries       2 or 4 (task)        2 or 4 (task)
+``QUEUE_DEPTH``    2                    -
+``BURST_DESCS``    2                    -
+``TRANSFERS``      2                    -
+Checkers           1 per ring           -
+``CPL_SLOTS``      -                    2
+``CPL_BURST``      -                    2
+``CPL_TRANSFERS``  -                    2
+=================  ===================  ===========================
+
+The environment of both harnesses is free in every cycle of the proof.
+Software rings a doorbell by any number of entries that fits, toggles
+ENABLE, writes BASE or SIZE (two entries or the task's size), consumes
+records, clears a record-write error and rewrites CPL_SIZE, at most one
+register write per cycle and only where the register file accepts it
+(section 3.3 of the interface specification). The read and write ports
+accept requests and data and return beats and responses after any delay,
+and any read beat or write response can be SLVERR or DECERR. The paths take
+tokens and offer finished jobs, with any status, whenever they choose.
+
+Every descriptor is one of four kinds, chosen freely as software writes it.
+All four are otherwise a legal job at K = 40 with memory 3, polynomials 13
+and 15 (octal), one window and E = 120. The tag holds the slot index, the
+ring and a bit that flips each time software rewrites the slot, so a stale
+descriptor shows in the token.
+
+============  ======================  ================================
+Kind          Field                   Expected status and field
+============  ======================  ================================
+Good          f1 = 3, f2 = 10         OK
+Bad K         K = 0                   BAD_FIELD, K
+Bad QPP       f1 = 2                  BAD_FIELD, QPP
+Bad E         E = 0                   BAD_FIELD, E (after the QPP test)
+============  ======================  ================================
+
+The QPP test would need up to 30 cycles per job. It is replaced in the
+proof by ``formal/ptd_jq_qpp_stub.sv``, which answers 1 to 4 cycles after its
+start, at a free cycle, and passes exactly the pair f1 = 3, f2 = 10 at
+K = 40, as the real test does. The real test and its latency are covered by
+``tb_jq_check``. Registers without a reset start at zero in the proofs, which
+removes the unread parts of the 1,024-bit descriptor from the model. The
+design must not read such a register before writing it. The proofs assume
+this, and the simulations from random initial state check it.
+
+The properties are listed below. Each is an immediate assertion in the
+harness and a concurrent assertion of the same name in the bound checker
+``ptd_jq_order_chk``, which is on in ``make test-jq`` and every top-level run,
+except where the table says otherwise.
+
+======================  =====================================================
+Property                Meaning
+======================  =====================================================
+``a_read_window``       A descriptor read lies in its ring and covers at
+                        least one entry, all from CONS to PROD - 1
+``a_cons_step``         CONS advances by at most one per cycle
+``a_cons_range``        CONS stays inside the ring
+``a_cons_bound``        CONS never passes PROD
+``a_job_consumed``      A token leaves only for a consumed descriptor
+``a_job_order``         Tokens of a ring leave in ring order, each consumed
+                        descriptor exactly once
+``a_job_status``        A token carries the status and field of its kind, or
+                        FETCH_ERR only after a failed beat of its descriptor
+                        (the checker holds the FETCH_ERR part)
+``a_job_tag``           A token carries its descriptor's tag (proof only,
+                        because the tags are the proof's)
+``a_open_bound``        A ring holds at most QUEUE_DEPTH + 2 consumed
+                        descriptors before their tokens (proof only)
+``a_cpl_step``          CPL_PROD advances by at most one per cycle
+``a_cpl_range``         CPL_PROD stays inside the ring
+``a_record_room``       No record is written into a slot from CPL_CONS to
+                        CPL_PROD - 1
+``a_record_written``    CPL_PROD passes a slot only after the write of its
+                        record has returned OKAY
+``a_record_consumed``   Every record passed belongs to a job taken and not
+                        yet passed (in the checker, to a consumed descriptor)
+``a_record_order``      Records are passed in the order their jobs were
+                        taken, with their ring, index, tag and status
+                        (in the checker, ring index order per ring)
+``a_record_phase``      Every record passed has the phase of its pass
+                        through the ring
+``a_taken_bound``       At most CPL_SLOTS jobs are taken and not yet passed
+                        (proof only)
+``a_record_status``     A FETCH_ERR record retires only after a failed read
+                        beat of its descriptor (checker only, the proofs
+                        hold it in ``a_job_status`` and ``a_record_order``)
+``a_drained``           Liveness, below (``a_no_loss`` in the checker)
+======================  =====================================================
+
+Liveness is proven under a fairness assumption: at some cycle the
+environment turns cooperative and stays so. From then on software writes no
+register except to consume records and clear a write error, both rings are
+enabled, every port is ready and answers at once without error, and both
+paths take every token. With n jobs pending at that cycle (descriptors from
+CONS to PROD - 1 and consumed jobs not yet handed over or retired), the
+fetch harness requires every pending descriptor to reach its path within
+40 + 8 (n - 1) cycles, and the completion harness requires every offered or
+taken job to be passed by CPL_PROD within 16 + 4 (n - 1) cycles. In the
+completion task the cooperative phase may start at any cycle up to 255 after
+reset, and the proof is unbounded because the bound counters are part of the
+proved state. In the fetch task it starts at most 6 cycles after reset, so
+that the bound ends within the depth. In simulation, ``a_no_loss`` requires
+every consumed job to retire within a million cycles unless a record-write
+error is pending.
+
+The split leaves the wiring between the two parts in ``ptd_job_queue`` (the
+ring of each finished job and the path for encode jobs without the encoder)
+and the interrupt unit outside the proofs. The order checker covers them end
+to end in simulation.
+
+6.3 Results
+-----------
+
+The job-queue tasks of the last ``make -j4 formal`` run are listed below. The
+whole target, with the 14 QPP tasks (all PASS, depth 49 to 78, 37 to 91 s
+each), took 634 s of wall time on a shared machine with a load of about 25.
+Each engine run is single-threaded.
+
+=================  ============  ==========  =========  ======  ========
+Task               Harness       Ring        Engine     Depth   Time (s)
+=================  ============  ==========  =========  ======  ========
+``fetch2``         fetch         2           bmc3       24      456
+``fetch4``         fetch         2 and 4     bmc3       19      380
+``fetch_live2``    fetch         2           bmc3       60      395
+``cpl2``           completion    2           pdr        any     223
+``cpl4``           completion    4           bmc3       25      168
+``cpl_live2``      completion    2           pdr        any     65
+=================  ============  ==========  =========  ======  ========
+
+The bounded depths are set by run time, not by the longest job lifetime,
+and they do not cover it. With the free environment the time of abc bmc3
+doubles with every step past step 18. The first job token can leave at step
+22 (a planted fault in the status check fails there), so ``fetch2`` covers
+the first token of each ring after any interleaving of doorbells, ENABLE
+toggles, BASE and SIZE writes, read delays and failed beats before it.
+``fetch4`` reaches no token, which leaves it the read and CONS properties
+with reads of two descriptors. ``cpl4`` covers the first records of a ring
+of four, with write errors and rewrites. Given about 10 minutes, abc pdr
+proved the read and CONS properties of the fetch harness but none of the
+token properties. Given 28 minutes on the completion ring of four, it proved
+every property but ``a_record_order`` and ``a_record_phase``. The liveness checks fail on a drain bound that is too short
+(planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
+completion), so they are not vacuous.

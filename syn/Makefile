@@ -6,19 +6,24 @@ WORK        ?= $(abspath ../build/syn/$(DESIGN_NAME))
 FLOW        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
               DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK) FLOW_VARIANT=base
 
-# Units of ptd_top laid out one by one, smallest first. One SISO engine
-# stands for the eight of the array.
-PNR_UNITS ?= ptd_csr_flat ptd_job_queue_flat ptd_iter_ctrl_flat ptd_output_flat \
-             ptd_agu_flat ptd_llr_store_flat ptd_ext_store_flat ptd_derm_flat \
-             ptd_perm_net_flat ptd_dma_flat ptd_encoder_flat ptd_siso_engine
+# Units of ptd_top laid out one by one, in order of cell count after
+# synthesis where it is known. One SISO engine stands for the eight of the
+# array, and the array's other units are laid out together. The AGU is laid
+# out as its table RAM and the rest.
+PNR_UNITS ?= ptd_csr_flat ptd_output_flat ptd_agu_core_flat ptd_iter_ctrl_flat \
+             ptd_array_glue_flat ptd_job_queue_flat ptd_agu_table_flat ptd_siso_engine \
+             ptd_derm_flat ptd_dma_flat ptd_encoder_flat ptd_perm_net_flat \
+             ptd_llr_store_flat ptd_ext_store_flat
 
-.PHONY: synth floorplan pnr pnr-all timing
+.PHONY: synth floorplan pnr pnr-all timing units
 
-# Synthesis followed by the setup summary at the slow corner
+# Synthesis followed by the setup summary at the slow corner and the unit
+# breakdown
 synth:
 	test -n "$(FLOW_HOME)"
 	$(FLOW) synth
 	$(MAKE) timing TIMING_STAGE=1_synth
+	$(MAKE) units UNITS_STAGE=1_synth
 
 floorplan:
 	$(FLOW) floorplan
@@ -46,3 +51,10 @@ TIMING_STAGE ?= 1_synth
 timing:
 	$(FLOW) run RUN_SCRIPT=$(abspath timing.tcl) TIMING_STAGE=$(TIMING_STAGE) \
 	  RUN_LOG_NAME_STEM=timing_$(TIMING_STAGE)
+
+# Cells, flops, macros and area of each unit, and the largest flop registers
+UNITS_STAGE  ?= 1_synth
+UNITS_EXPAND ?= u_siso_array
+units:
+	$(FLOW) run RUN_SCRIPT=$(abspath units.tcl) UNITS_STAGE=$(UNITS_STAGE) \
+	  UNITS_EXPAND="$(UNITS_EXPAND)" RUN_LOG_NAME_STEM=units_$(UNITS_STAGE)
