@@ -36,6 +36,10 @@ all: ci
 ci: override COVERAGE := 1
 ci: lint test elab coverage formal mutants
 
+# Inside ci the mutant builds wait for the test builds, which bounds the
+# memory peak of the run
+mutants: | $(if $(filter ci,$(MAKECMDGOALS)),test)
+
 # =============================================================================
 # Lint
 # =============================================================================
