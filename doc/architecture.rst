@@ -707,6 +707,11 @@ Unit               Array                       Bits    Reason for flops
 ``ptd_enc_lanes``  ``seen`` (8 x 768)          6,144   Cleared at every job start, and two marks per bank
                                                        and cycle are tested against the current contents,
                                                        which a one-write macro cannot take.
+``ptd_encoder``    ``slot`` (16 x 332)         5,312   The job table of the encode pipeline. Five stages
+                                                       read their own slot in the same cycle (issue, code,
+                                                       set-up, rate match and write) and three update
+                                                       status fields, so a one-read macro would need five
+                                                       copies and still not take the field writes.
 =================  ==========================  ======  ===================================================
 
 The hard-decision sets of ``ptd_ext_store`` (13,312 bits) are held in 32

@@ -92,27 +92,20 @@ The report fails in each of the following cases:
 2.2 Results
 -----------
 
-The results below were measured by ``make coverage`` with ``JOBS=2`` and
-``TOP_JOBS=2`` on a shared machine under heavy load. ``test-jq`` failed in
-that run because its C++ compile ran out of memory, so the figures hold no
-data of the job-queue unit testbench, and the report fails on that target
-and on the one point below that was not hit.
+The results below were measured by ``make ci`` in ``.ci/run`` on a clean
+clone, with the coverage runs of ``make test`` at the default job count on
+an 8-core machine.
 
 ==================================  ==================================  ==============
 Quantity                            Result                              Target
 ==================================  ==================================  ==============
-Line coverage                       916 of 939 points, 97.55%           at least 90%
-Branch coverage                     1665 of 1696 points, 98.17%         at least 90%
-Cover points hit                    88 of 89                            all
+Line coverage                       920 of 944 points, 97.46%           at least 90%
+Branch coverage                     1,696 of 1,727 points, 98.20%       at least 90%
+Cover points hit                    89 of 89                            all
 Excluded points                     0
-Runs with data                      163
-make test with coverage, JOBS=2     6318 s
-make test without coverage          not measured
+Runs with data                      206
+make test with coverage             1,088 s
 ==================================  ==================================  ==============
-
-``ptd_cov_cpl.c_cpl_error_write_queued`` was not hit by the top-level runs.
-The job-queue test fails the first record write that carries several
-records, which can reach it, but its data is missing from this run.
 
 3. Cover points
 ===============
@@ -397,7 +390,8 @@ to end in simulation.
 The job-queue tasks of the last ``make -j4 formal`` run are listed below. The
 whole target, with the 14 QPP tasks (all PASS, depth 49 to 78, 37 to 91 s
 each), took 634 s of wall time on a shared machine with a load of about 25.
-Each engine run is single-threaded.
+Each engine run is single-threaded. In ``make ci`` on a clean clone, with the rest of the
+run beside it, the longest task (``fetch2``) took 125 s.
 
 =================  ============  ==========  =========  ======  ========
 Task               Harness       Ring        Engine     Depth   Time (s)

@@ -38,31 +38,33 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 
 ## Build and test
 
-The test command is `make -j4 ci`, which runs lint, test and elab side by
-side. `.ci/run` installs what is missing and calls it. On a clean clone with
-an empty HOME it took 644 seconds on this 8-core machine (`.ci/run`).
+The test command is `make -j4 ci`, which runs lint, test, elab, coverage,
+formal and mutants. `.ci/run` installs what is missing and calls it. On a
+clean clone with an empty HOME it took 1,500 seconds on this 8-core
+machine (`.ci/run`). Of that, `make test` with coverage took 1,088 seconds
+and `make mutants` 412 seconds at four jobs.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build with the four options left out. Waivers are in `rtl/lint/ptd_lint.vlt`, each with its reason. |
-| `make test` | Unit tests and top-level tests in parallel, including frames 0 to 23 of the sampled frames. A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. |
+| `make test` | Unit tests and top-level tests in parallel, including frames 0 to 23 of the sampled frames. A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
+| `make coverage` | The line, branch and cover-point report of the coverage runs against `doc/test_plan.rst`. It fails on missing run data, an unparsed line, a point not hit or a figure under 90 %. |
+| `make formal` | SymbiYosys proofs of the QPP generator and of the job queue (`doc/test_plan.rst`, section 6). Anything but PASS fails. |
+| `make mutants` | Each deliberate test bug of `dv/mutants/mutants.tsv` on a copy, against its own test, or an eqy proof where the row says so. Builds are reused through ccache where it is installed. |
 
-The targets below run outside `make ci` (known issues give the reason for
-each one that belongs in CI).
+The targets below run outside `make ci`.
 
 | Target | What it runs |
 | --- | --- |
-| `make coverage` | Every simulation target of `make test` again with Verilator line and user coverage, then the line, branch and cover-point report against `doc/test_plan.rst`. |
-| `make formal` | SymbiYosys proofs of the QPP generator and of the job queue. |
-| `make mutants` | Each deliberate test bug of `dv/mutants/mutants.tsv` on a copy, against its own test, or an eqy proof where the row says so. |
 | `make frames` | The RTL top level on all 200 sampled frames against the model. |
 | `make accuracy` | FER curves of the fixed-point and floating-point models. |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top`, and layout of each unit through its flat-port wrapper in `syn/`, with `scripts/pnr_report.py` reading the reports. |
+| `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top` with the per-unit breakdown (`make -C syn units`), and layout of each unit through its flat-port wrapper in `syn/`, with `scripts/pnr_report.py` reading the reports. |
 | `make test-netlist` | The synthesized `ptd_top` on the K = 40 one-window decode (Verilator) and from X through reset (Icarus). |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
-Icarus Verilog, the OpenROAD flow, Python 3 with NumPy.
+Icarus Verilog, the OpenROAD flow, Python 3 with NumPy, and ccache where
+installed.
 
 ## Features
 
@@ -78,7 +80,9 @@ the reference model or against the specification.
   alignment, round robin per burst and clean abort on SLVERR or DECERR.
 * De-rate-matching at 32 positions per cycle with puncture mask, start offset,
   repetition with any number of wraps, input shift and saturation, and HARQ
-  store and combine with write-back after every read has succeeded.
+  store and combine with write-back after every read has succeeded. A
+  combining job that finds both channel-store halves free writes both, so its
+  decode starts while the write-back reads the copy.
 * Decoding with eight radix-4 max-log-MAP engines, windows and sub-windows of
   32 steps, next-iteration initialization with the pooled boundary store,
   QPP and table interleaving, per-half-iteration scale factors, CRC and
@@ -92,6 +96,10 @@ the reference model or against the specification.
   mode.
 * Both builds: the default, and the one with encoder, HARQ, table mode and
   soft output left out.
+* Top-level stress runs on fixed seeds: random mixed decode and encode
+  streams with legal and illegal jobs, an SLVERR or DECERR on a transfer of
+  every kind, ring control during descriptor reads, a full completion ring
+  with writes in flight, and reset with every queue full.
 
 ## Measured results
 
@@ -99,10 +107,10 @@ The results below were measured by the make target named in each row.
 
 | Quantity | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Decode throughput, K = 6,144, rate 1/3, 6 iterations, 4 jobs, 200-cycle memory | 1.134 bits per cycle (21,667 cycles) | >= 1.11 | `make test-top` (`throughput`) |
-| Decode throughput as above, every job combining with its HARQ buffer | 1.064 bits per cycle (23,091 cycles) | >= 1.11 | `make test-top` (`throughput_harq`, known failure) |
-| Latency, K = 40, 8 iterations, 100-cycle memory, doorbell to record | 996 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
-| Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.091 bits per cycle (28,235 cycles) | none | `make test-top` (`stream_k40`) |
+| Decode throughput, K = 6,144, rate 1/3, 6 iterations, 4 jobs, 200-cycle memory | 1.138 bits per cycle (21,591 cycles) | >= 1.11 | `make test-top` (`throughput`) |
+| Decode throughput as above, every job combining with its HARQ buffer | 1.107 bits per cycle (22,196 cycles) | >= 1.11 | `make test-top` (`throughput_harq`, known failure) |
+| Latency, K = 40, 8 iterations, 100-cycle memory, doorbell to record | 938 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
+| Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.091 bits per cycle (28,235 cycles), measured before the shorter first-job path | none | `make test-top` (`stream_k40`) |
 | Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
 | Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 63.55, 48.35 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
 | Encoder alone, K = 504, and K = 6,144 at E = 6,468 and 18,444, 200-cycle port model | 16.59, 16.84 and 48.03 bits per cycle | 16 | `make test-enc` (`perf504`, `perf095`, `perf`) |
@@ -111,27 +119,38 @@ The results below were measured by the make target named in each row.
 | Largest radix-4 candidate spread, saturated inputs | 506 | < 512 | `make test-siso` (`review`) |
 | De-rate-matcher first pass, K = 6,144, rate 1/3 | 583 cycles | about 600 | `make test-derm` |
 | QPP start values | at most 30 cycles | < 100 | `make test-agu` |
-| Descriptor check latency | at most 54 cycles | < 97 (three encode-ring checkers at 33.2 cycles per job) | `make test-jq` |
+| Descriptor check latency | at most 30 cycles | < 97 (three encode-ring checkers at 33.2 cycles per job) | `make test-jq` |
 | DMA read rates alone, 200-cycle memory: input LLRs, HARQ read, both together | 0.98, 0.98 and 0.97 beats per cycle | one beat per cycle | `make test-dma` |
 | DMA write rates alone, 200-cycle memory | 0.88 (completion records) to 1.00 beats per cycle | | `make test-dma` |
-| Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options | every frame | `make frames` |
+| Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options, before the shorter first-job path | every frame | `make frames` |
+| Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds | 33 of 33 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.286 +/- 0.009 dB (fixed 0.822 dB, float 0.536 dB, 2,000 to 4,000 frames a point) | <= 0.3 dB with gap + 2 sd | `make accuracy` (about 2 hours on 3 processes) |
-| Line, branch and cover-point coverage of `rtl/*.sv` | 97.49 % of lines, 98.02 % of branches, 81 of 81 cover points, no exclusions | 90 %, 90 %, every point | `make coverage`, on the tree before the pipelined DMA, job queue and encoder were merged |
+| Line, branch and cover-point coverage of `rtl/*.sv` | 97.46 % of lines (920 of 944 points), 98.20 % of branches (1,696 of 1,727), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
-| Job queue loses and duplicates no job, prefetch queues included, rings of 2 and 4 | proven, bounded (abc bmc3), depth 80 on rings of 2 and 64 on rings of 4; every pending job retires within 40 + 8 (n - 1) cycles once the environment turns cooperative | proof | `make formal` (about 6 minutes a task) |
-| Deliberate test bugs | M16 equivalent (eqy), the other 29 killed (M36 by the array run `early_beat`), 22 of them with a passing baseline after the rewrites and the others only before them | every row closed | `make mutants` (rows run in parts, not in one pass) |
-| Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,145 of 13,145 nets routed, 0 DRC, setup +650.5 / +797.2 ps, hold +21.1 / +48.9 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` |
-| Layout of `ptd_csr` (2,426 cells), 450 MHz, WC and BC | 2,742 of 2,742 nets routed, 0 DRC, setup +247.5 / +595.0 ps, hold +8.7 / +50.9 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` |
-| Unit cells (flops) after synthesis | `ptd_csr` 2,426 (317), `ptd_iter_ctrl` 21,362 (3,815), `ptd_job_queue` 37,707 (7,123, 14 macros), `ptd_output` 8,749 (1,999), `ptd_agu` 71,112 (10,088, 96 macros), `ptd_siso_engine` 54,930 (7,204) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat` |
+| Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, bounded (abc bmc3): depth 24 on rings of 2 (first token of each ring), depth 19 on rings of 2 and 4 (reads and CONS only) | proof | `make formal` |
+| Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
+| Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
+| `make formal` run time, 20 tasks four at a time | longest task 125 s (`fetch2`) | | `make formal` in `.ci/run` |
+| Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 412 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
+| Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,145 of 13,145 nets routed, 0 DRC, setup +650.5 / +797.2 ps, hold +21.1 / +48.9 ps, with the earlier SDC (port delays on the core clock) | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` |
+| Layout of `ptd_csr` (2,426 cells), 450 MHz, WC and BC | 2,742 of 2,742 nets routed, 0 DRC, setup +247.5 / +595.0 ps, hold +8.7 / +50.9 ps, with the earlier SDC | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` |
+| Synthesis of `ptd_ext_store` with the hard-decision sets in macros, 450 MHz, WC | 39,423 cells (3,559 flops, 176 macros), 30,978 um2, worst setup +871.6 ps | no negative slack | `make -C syn synth DESIGN_NAME=ptd_ext_store_flat` |
+| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,363,161 cells (160,269 flops, 367 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 108 fakeregfile_32x46), 289,547 um2, worst setup +514.5 ps, no failing endpoint | no negative slack | `make synth` (2 h 36 min, 6.3 GB peak), on the tree before the hard-decision macros and the shorter first-job path |
+| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 166,175 (18,532, 31), `u_agu` 72,134 (10,109, 96), `u_csr` 2,697 (317), `u_derm` 108,634 (9,033), `u_dma` 105,630 (18,420, 50), `u_ext_store` 153,645 (16,735, 144), `u_iter_ctrl` 21,502 (3,815), `u_job_queue` 45,095 (7,814, 14), `u_llr_store` 13,341 (199, 16), `u_output` 8,819 (1,999), `u_perm_net` 49,690 (3,578), `u_siso_array` glue 52,608 (5,942, 16), each of 8 engines about 70,400 (7,972) | | `make -C syn units` after `make synth` |
+| Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
 
 ## Known issues
 
-* The four-job throughput run with HARQ combining on every job reaches 1.064
-  bits per cycle against 1.11 (`throughput_harq`, listed in
-  `dv/tests/known_fail.txt`). The first job moves 1,154 beats over R and then
-  writes back its HARQ buffer before its decode can start. From the second
-  job on the load (about 2,200 cycles) is hidden behind a decode of about
-  5,070 cycles. No steady-state figure of a combining stream is measured.
+* The four-job throughput run with HARQ combining on every job reaches 1.107
+  bits per cycle against 1.11, 55 cycles short (`throughput_harq`, listed in
+  `dv/tests/known_fail.txt`). This is the best figure after two attempts. The
+  first job's 1,154 R beats of input LLRs and old HARQ buffer cannot be
+  hidden behind a decode. Its write-back already overlaps its decode, its
+  check takes at most 30 cycles and its two reads start together. Splitting
+  the hard-decision write into smaller bursts would save about 19 cycles,
+  which the burst rule of the specification (section 2.4) does not allow and
+  which would not close the gap. No steady-state figure of a combining
+  stream is measured.
 * The accuracy target is shown only at one standard deviation: 0.286 +/-
   0.009 dB, so `make accuracy` reports FAIL under its rule of gap plus two
   standard deviations. Two settings were tried (a flat scale of 12/16 gave
@@ -146,42 +165,51 @@ The results below were measured by the make target named in each row.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
-* `make coverage` is not in `make ci`. It took 55 minutes with two jobs on a
-  loaded machine, mostly building the two instrumented top-level
-  testbenches, and its figures were measured before the pipelined DMA, job
-  queue and encoder were merged. It has not been run on the final tree.
-* The job-queue proof is bounded, and weaker than intended. The environment
-  is free for at most 6 cycles after reset on rings of 2 and 3 on rings of
-  4, then turns cooperative, so the order and no-duplicate properties are
-  not proved under a free environment over the whole depth. The drain check
-  covers up to four pending jobs on rings of 2 and three on rings of 4.
-  Descriptor fields are fixed at zero, so the serial QPP test does not run
-  in the proof. `abc pdr` did not converge on the order and count
-  properties. `make formal` is not in `make ci`, and the whole target has
-  not been run in one pass since the job-queue proof changed.
-* `make mutants` is not in `make ci`. The 30 rows have not been run in one
-  pass since the DMA, job queue and encoder were rewritten (seven rows left
-  with their lines and seven were drawn again), so its run time inside CI is
-  not known. Eight rows were last killed before the rewrites.
-* `make synth` of the full `ptd_top` was stopped by the out-of-memory killer
-  during technology mapping (6.0 GB on a loaded machine). Cell count, area,
-  macro count, slack and the per-unit breakdown of the top are not measured.
-* `make pnr` has finished for `ptd_csr` and `ptd_output` only.
-  `ptd_job_queue` (37,707 cells) was stopped in detailed routing. After
-  global routing its setup at WC is +2.1 ps on the path from `regs_cpl_size`
-  through the unit to `enc_done_ready`, and 18 hold violations remain at WC
-  (worst -13.4 ps, `regs_cpl_base[0]` to `cpl_wr.req_addr[0]`).
-  `ptd_iter_ctrl` was stopped in detailed routing (setup +795.6 ps after
-  global routing, no hold violation). `ptd_siso_engine` is 54,930 cells, too
-  large to lay out here beside other work (setup +1,115.4 ps at WC after
-  synthesis). `ptd_llr_store`, `ptd_perm_net` and the other units have not
-  been laid out, and the glue of `ptd_siso_array` outside the engines has no
-  layout wrapper.
+* `make frames` (200 frames) and `stream_k40` were last measured before the
+  shorter first-job path; frames 0 to 23 run in `make test`.
+* The job-queue fetch proof is bounded and shallow. With a free environment
+  the run time of abc bmc3 doubles with every step past step 18, so depth 24
+  reaches only the first job token of each ring and depth 19 on rings of 4
+  reaches none. abc pdr did not converge on the token properties (about 10
+  minutes) or on completion order and phase on rings of 4 (28 minutes).
+  Fetch progress needs the environment cooperative within 6 cycles of
+  reset. In the proofs the QPP test is a stub and registers without reset
+  start at zero. The wiring between the fetch and completion parts inside
+  `ptd_job_queue` and the interrupt unit are checked only in simulation by
+  `ptd_jq_order_chk`.
+* Stream runs check interrupt causes only for COUNT, ERROR and CPL_WRITE, and
+  for TIMER only that it stays clear when COAL_TIMEOUT is 0. The memory model
+  of the testbench does not check that bursts of one ID keep transfer order.
+* The specification does not give a bound on a descriptor read that is
+  issued after ENABLE is cleared (software waits for ACTIVE), nor the
+  transfer code in DETAIL when two transfers of one job fail in the same
+  cycle. How far CONS runs ahead of completion behind a full completion ring
+  depends on queue depths, which are given in section 4.1 but not as a
+  single figure.
+* The `make synth` figures come from the tree before the hard-decision sets
+  moved to macros (13,312 flops of `u_ext_store` in that run) and before the
+  shorter first-job path. The top has not been synthesized again. The slang
+  front end gives every instance its own module, so the eight engines are
+  mapped eight times, which is most of the 2 h 36 min.
 * `make test-netlist` has not run, because no `ptd_top` netlist exists.
-* Storage over 4,096 bits in flops: the hard-decision sets of `ptd_ext_store`
-  (13,312 bits) have no written reason yet, and their move to masked
-  fakeregfile macros is not verified. `ptd_agu_table` and `ptd_enc_lanes`
-  keep their 6,144-bit `seen` arrays in flops, with the reasons in
-  `doc/architecture.rst` (Memories).
+* `make pnr` has finished for `ptd_csr` and `ptd_output` only, both with the
+  earlier SDC. The SDC now takes port delays from a virtual clock that
+  carries 300 ps of clock-tree insertion delay, because without it the SISO
+  array glue (37,386 cells) failed clock-tree synthesis on 5,229 hold
+  endpoints (worst -208 ps) and the job queue kept 18 hold violations (worst
+  -13.4 ps). Neither unit has been laid out with the new SDC. `ptd_iter_ctrl`
+  was stopped a second time in detailed routing (iteration 0 at 90 % with
+  2,552 violations and 7.1 GB, setup +795.6 ps after global routing), and
+  `ptd_job_queue` a third time at the start of detailed routing, both to
+  free memory for the other work. `ptd_derm` (102,762 cells), `ptd_dma`
+  (105,510) and `ptd_encoder` (131,842) are too large to lay out whole here
+  and have no split into sub-units yet. `ptd_agu` (as `ptd_agu_core` and
+  `ptd_agu_table`), `ptd_perm_net`, `ptd_llr_store`, `ptd_ext_store` and
+  `ptd_siso_engine` have not been laid out.
+* `ptd_dma` and `ptd_encoder` hold about 18,000 flops each after synthesis.
+  Their buffers have not been read against the 4,096-bit rule for storage in
+  flops.
+* `ptd_agu_table` and `ptd_enc_lanes` keep their 6,144-bit `seen` arrays in
+  flops, with the reasons in `doc/architecture.rst` (Memories).
 * The table RAM (two slots, about 160 kbit) and the encoder buffers (about
   90 kbit) are larger than first planned.
