@@ -191,7 +191,15 @@ The results below were measured by the make target named in each row.
   shorter first-job path. The top has not been synthesized again. The slang
   front end gives every instance its own module, so the eight engines are
   mapped eight times, which is most of the 2 h 36 min.
-* `make test-netlist` has not run, because no `ptd_top` netlist exists.
+* `make test-gl-reset` fails on the netlist of that synthesis (Icarus, from
+  X): every control output is known at the end of reset, but `m_axi_wvalid`
+  turns X in the fourth cycle after reset, with every request input idle.
+  `m_axi_wvalid` is the reset signal AND the not-empty flag of the W queue
+  of `ptd_dma_wr`, so the queue count picks up an X from unreset state
+  upstream (a write client request or the order queue). The cause is not
+  yet found, and whether it is a design fault or pessimism of the gate
+  models is open. `make test-gl-top` has not run: a Verilator build of the
+  1.36 million-cell netlist did not fit beside the other work.
 * `make pnr` has finished for `ptd_csr` and `ptd_output` only, both with the
   earlier SDC. The SDC now takes port delays from a virtual clock that
   carries 300 ps of clock-tree insertion delay, because without it the SISO
