@@ -198,8 +198,8 @@ The results below were measured by the make target named in each row.
   of `ptd_dma_wr`, so the queue count picks up an X from unreset state
   upstream (a write client request or the order queue). The cause is not
   yet found, and whether it is a design fault or pessimism of the gate
-  models is open. `make test-gl-top` has not run: a Verilator build of the
-  1.36 million-cell netlist did not fit beside the other work.
+  models is open. `make test-gl-top` (Verilator on the 1.36 million-cell
+  netlist) has not been run.
 * `make pnr` has finished for `ptd_csr` and `ptd_output` only, both with the
   earlier SDC. The SDC now takes port delays from a virtual clock that
   carries 300 ps of clock-tree insertion delay, because without it the SISO
