@@ -104,7 +104,7 @@ Branch coverage                     1,696 of 1,727 points, 98.20%       at least
 Cover points hit                    89 of 89                            all
 Excluded points                     0
 Runs with data                      206
-make test with coverage             1,088 s
+make test with coverage             1,063 s
 ==================================  ==================================  ==============
 
 3. Cover points

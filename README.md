@@ -40,9 +40,9 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 
 The test command is `make -j4 ci`, which runs lint, test, elab, coverage,
 formal and mutants. `.ci/run` installs what is missing and calls it. On a
-clean clone with an empty HOME it took 1,500 seconds on this 8-core
-machine (`.ci/run`). Of that, `make test` with coverage took 1,088 seconds
-and `make mutants` 412 seconds at four jobs.
+clean clone with an empty HOME it took 1,428 seconds on this 8-core
+machine (`.ci/run`). Of that, `make test` with coverage took 1,063 seconds
+and `make mutants` 364 seconds at four jobs.
 
 | Target | What it runs |
 | --- | --- |
@@ -131,7 +131,7 @@ The results below were measured by the make target named in each row.
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | `make formal` run time, 20 tasks four at a time | longest task 125 s (`fetch2`) | | `make formal` in `.ci/run` |
-| Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 412 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
+| Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 364 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,145 of 13,145 nets routed, 0 DRC, setup +650.5 / +797.2 ps, hold +21.1 / +48.9 ps, with the earlier SDC (port delays on the core clock) | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` |
 | Layout of `ptd_csr` (2,426 cells), 450 MHz, WC and BC | 2,742 of 2,742 nets routed, 0 DRC, setup +247.5 / +595.0 ps, hold +8.7 / +50.9 ps, with the earlier SDC | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` |
 | Synthesis of `ptd_ext_store` with the hard-decision sets in macros, 450 MHz, WC | 39,423 cells (3,559 flops, 176 macros), 30,978 um2, worst setup +871.6 ps | no negative slack | `make -C syn synth DESIGN_NAME=ptd_ext_store_flat` |
