@@ -316,6 +316,8 @@ module ptd_agu_table
     end
   end
 
+  // The map has no reset because load_start clears it before any entry can
+  // be granted
   always_ff @(posedge clk) begin
     if (load_start) begin
       seen <= '0;

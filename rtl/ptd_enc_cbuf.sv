@@ -74,6 +74,8 @@ module ptd_enc_cbuf
   assign sys_full  = sys_fill >= JOIN_W'(CB_WORD);
   assign sys_spill = in_last && sys_fill > JOIN_W'(CB_WORD);
 
+  // The first group of a job reads none of these registers or their parity
+  // twins, so they need no reset
   always_ff @(posedge clk) begin
     if (in_valid) begin
       sys_ofs  <= sys_fill[CB_OFS_W-1:0];

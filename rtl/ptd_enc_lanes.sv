@@ -398,6 +398,7 @@ module ptd_enc_lanes
     end
   end
 
+  // The map has no reset because start clears it together with mark_q
   always_ff @(posedge clk) begin
     if (start) begin
       seen <= '0;
