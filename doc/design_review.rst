@@ -317,3 +317,19 @@ the same way before it was built. The faults found are listed below.
      - A failed token that holds a set-up is dropped only when ``agu_ready``
        is set.
      - Top-level run ``dma_err_input_early``.
+   * - R27
+     - An interrupt reference that reads the specification literally expects
+       CPL_PROD to pass a completion write's records in the cycle after its
+       write response, and ERROR to be set in the cycle after that. The
+       block passes the first record 4 cycles after the response and one
+       record per cycle, sets COUNT, TIMER and ERROR one cycle after their
+       condition and CPL_WRITE with CPL_ERR.VALID, so every run that checks
+       ``irq`` cycle by cycle fails. The interface specification gave no
+       latency for this path.
+     - Low
+     - The latencies of the block are stated in the interface specification,
+       section 6. The path was checked against them and kept, because every
+       cause is set within one cycle of its condition and a W1C write cannot
+       clear a cause whose condition still holds.
+     - Top-level runs ``irq_error``, ``irq_count``, ``irq_timer`` and
+       ``irq_preempt``, whose waveform gives each latency.

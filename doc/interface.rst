@@ -274,7 +274,9 @@ is given its slot when the block takes the finished job, and only while
 stays empty. Records are written in slot order. Several record writes can be
 in flight, and consecutive records can share one write, never past the ring
 end. CPL_PROD advances past a record when the write responses of it and of
-every earlier record have returned OKAY. Every record carries a phase bit.
+every earlier record have returned OKAY. It advances by at most one record
+per cycle, with the latency given in section 6. Every record carries a phase
+bit.
 Records of the first pass through the ring have phase 1, and the phase
 toggles each time the slot index wraps to zero, so software can find new
 records by polling memory up to CPL_PROD.
@@ -463,8 +465,8 @@ conditions are:
 * COUNT holds when COAL_COUNT is nonzero and P >= COAL_COUNT.
 * TIMER holds when COAL_TIMEOUT is nonzero, P > 0 and the age counter has
   reached COAL_TIMEOUT. The age counter is zero while P is zero and in the
-  cycle after a CPL_CONS write, and counts up by one in each cycle in which P
-  is nonzero, saturating at its maximum.
+  cycle in which a CPL_CONS write takes effect, and otherwise counts up by one
+  in each cycle after one in which P is nonzero, saturating at its maximum.
 * ERROR holds when a record with a status other than OK lies among the P
   pending records.
 
@@ -474,7 +476,7 @@ CPL_ERR.VALID. ``irq`` is asserted one cycle after any IRQ_STATUS bit is set
 together with its IRQ_MASK bit, and stays asserted as long as such a bit is
 set. Software acknowledges records by writing CPL_CONS and then writing 1 to
 the status bits it has handled. An error completion sets ERROR in the cycle
-after its record is written, so it interrupts at once.
+after CPL_PROD passes its record, so it interrupts at once.
 
 A completion-record write that returns SLVERR or DECERR sets CPL_ERR.VALID,
 CPL_ERR.RESP and CPL_ERR_INDEX to the first record of that write and
@@ -485,6 +487,41 @@ phase while CPL_ERR.VALID is set, so software scans no further than CPL_PROD.
 When software has written 1 to CPL_ERR.VALID and the last of those responses
 has returned, the block writes the failed record and every later record
 again, in order and unchanged.
+
+The latencies of the completion and interrupt path are given in the table
+below. Each is counted in clock cycles from its reference cycle to the first
+cycle in which the result can be read or seen on ``irq``. The write response
+of a completion-record write is the handshake on the B channel for its last
+burst. A register write takes effect 2 cycles after the later of its AW and W
+handshakes, which is the first cycle of its BVALID, and a register read
+returns the value held in the cycle of its AR handshake.
+
+============================================  ==================================  ======
+Result                                        Reference                           Cycles
+============================================  ==================================  ======
+CPL_PROD passes the first record of a write   OKAY write response                 4
+CPL_PROD passes each further record           Previous record passed              1
+CPL_ERR.VALID and IRQ_STATUS.CPL_WRITE set    SLVERR or DECERR write response     4
+IRQ_STATUS COUNT, TIMER or ERROR set          Cycle in which its condition holds  1
+IRQ_STATUS COUNT, TIMER or ERROR cleared      W1C write takes effect              0
+CPL_ERR.VALID and IRQ_STATUS.CPL_WRITE clear  W1C write takes effect              0
+P and every condition follow                  CPL_CONS write takes effect         0
+Age counter at zero                           CPL_CONS write takes effect         0
+``irq`` follows IRQ_STATUS and IRQ_MASK       Change of either                    1
+============================================  ==================================  ======
+
+A W1C write of COUNT, TIMER or ERROR leaves the bit set when its condition
+held in the cycle before the write takes effect. The conditions are evaluated
+on CPL_PROD, CPL_CONS and the age counter of the same cycle, so an error
+record that is alone in its write raises ``irq`` 6 cycles after the write
+response, a failed write raises it after 5, and the TIMER cause raises it
+COAL_TIMEOUT + 6 cycles after the response that makes P nonzero.
+
+The first record of a write waits for the records before it, which pass one
+per cycle, and the block takes completion write responses at most every
+second cycle. A write response that follows the previous one by one cycle is
+therefore counted from 2 cycles after the previous one, and the same holds for
+a chain of such responses.
 
 7. Parameter checks
 ===================
