@@ -470,8 +470,8 @@ conditions are:
 * ERROR holds when a record with a status other than OK lies among the P
   pending records.
 
-An IRQ_STATUS bit is set in every cycle in which its condition holds. Writing
-1 clears it only when its condition no longer holds. CPL_WRITE mirrors
+An IRQ_STATUS bit is set after every cycle in which its condition holds.
+Writing 1 clears it only when its condition no longer holds. CPL_WRITE mirrors
 CPL_ERR.VALID. ``irq`` is asserted one cycle after any IRQ_STATUS bit is set
 together with its IRQ_MASK bit, and stays asserted as long as such a bit is
 set. Software acknowledges records by writing CPL_CONS and then writing 1 to
@@ -505,23 +505,24 @@ CPL_ERR.VALID and IRQ_STATUS.CPL_WRITE set    SLVERR or DECERR write response   
 IRQ_STATUS COUNT, TIMER or ERROR set          Cycle in which its condition holds  1
 IRQ_STATUS COUNT, TIMER or ERROR cleared      W1C write takes effect              0
 CPL_ERR.VALID and IRQ_STATUS.CPL_WRITE clear  W1C write takes effect              0
-P and every condition follow                  CPL_CONS write takes effect         0
+P and the conditions use the new CPL_CONS     CPL_CONS write takes effect         0
 Age counter at zero                           CPL_CONS write takes effect         0
 ``irq`` follows IRQ_STATUS and IRQ_MASK       Change of either                    1
 ============================================  ==================================  ======
 
 A W1C write of COUNT, TIMER or ERROR leaves the bit set when its condition
 held in the cycle before the write takes effect. The conditions are evaluated
-on CPL_PROD, CPL_CONS and the age counter of the same cycle, so an error
-record that is alone in its write raises ``irq`` 6 cycles after the write
-response, a failed write raises it after 5, and the TIMER cause raises it
-COAL_TIMEOUT + 6 cycles after the response that makes P nonzero.
+on CPL_PROD, CPL_CONS and the age counter of the same cycle. An error record
+that is the first of its write therefore raises ``irq`` 6 cycles after the
+write response, a failed write raises it after 5, and the TIMER cause raises
+it COAL_TIMEOUT + 6 cycles after the response that makes P nonzero.
 
-The first record of a write waits for the records before it, which pass one
-per cycle, and the block takes completion write responses at most every
-second cycle. A write response that follows the previous one by one cycle is
-therefore counted from 2 cycles after the previous one, and the same holds for
-a chain of such responses.
+The block takes completion write responses at most every second cycle. Each
+response is counted from its handshake or from 2 cycles after the cycle from
+which the previous response was counted, whichever is later. The first record
+of a write also waits until the records before it have passed, so it passes
+in the later of the cycle given by the table and the cycle after the previous
+record.
 
 7. Parameter checks
 ===================
