@@ -331,5 +331,5 @@ the same way before it was built. The faults found are listed below.
        section 6. The path was checked against them and kept, because every
        cause is set within one cycle of its condition and a W1C write cannot
        clear a cause whose condition still holds.
-     - Top-level runs ``irq_error``, ``irq_count``, ``irq_timer`` and
-       ``irq_preempt``, whose waveform gives each latency.
+     - Top-level runs ``irq_error``, ``irq_timer``, ``cpl_write_error`` and
+       ``cpl_full_inflight``, whose waveforms show each latency of the table.
