@@ -31,23 +31,23 @@ Memory is little endian throughout. Bit numbering in a field is LSB first.
 The ports are listed below. AXI signals follow the AMBA AXI4 and AXI4-Lite
 protocols. The address width ``ADDR_W`` is 48.
 
-===================  =====  ====  ==============================================
-Port group           Dir    Bits  Description
-===================  =====  ====  ==============================================
-``clk``              in     1     Clock, rising edge
-``rst_n``            in     1     Synchronous reset, active low
-``s_axil_aw*``       in/out       AXI4-Lite write address (``awaddr`` 12 bits)
-``s_axil_w*``        in/out       AXI4-Lite write data (32 bits, 4 strobes)
-``s_axil_b*``        in/out       AXI4-Lite write response
-``s_axil_ar*``       in/out       AXI4-Lite read address (``araddr`` 12 bits)
-``s_axil_r*``        in/out       AXI4-Lite read data
-``m_axi_aw*``        out/in       AXI4 write address (id 4, addr 48, len 8)
-``m_axi_w*``         out/in       AXI4 write data (256 bits, 32 strobes)
-``m_axi_b*``         in/out       AXI4 write response
-``m_axi_ar*``        out/in       AXI4 read address (id 4, addr 48, len 8)
-``m_axi_r*``         in/out       AXI4 read data (256 bits)
-``irq``              out    1     Interrupt, level, active high
-===================  =====  ====  ==============================================
+===================  ======  ====  ==============================================
+Port group           Dir     Bits  Description
+===================  ======  ====  ==============================================
+``clk``              in      1     Clock, rising edge
+``rst_n``            in      1     Synchronous reset, active low
+``s_axil_aw*``       in/out        AXI4-Lite write address (``awaddr`` 12 bits)
+``s_axil_w*``        in/out        AXI4-Lite write data (32 bits, 4 strobes)
+``s_axil_b*``        in/out        AXI4-Lite write response
+``s_axil_ar*``       in/out        AXI4-Lite read address (``araddr`` 12 bits)
+``s_axil_r*``        in/out        AXI4-Lite read data
+``m_axi_aw*``        out/in        AXI4 write address (id 4, addr 48, len 8)
+``m_axi_w*``         out/in        AXI4 write data (256 bits, 32 strobes)
+``m_axi_b*``         in/out        AXI4 write response
+``m_axi_ar*``        out/in        AXI4 read address (id 4, addr 48, len 8)
+``m_axi_r*``         in/out        AXI4 read data (256 bits)
+``irq``              out     1     Interrupt, level, active high
+===================  ======  ====  ==============================================
 
 2.2 Reset
 ---------
