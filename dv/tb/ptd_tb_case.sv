@@ -83,6 +83,16 @@ module ptd_tb_case
     $fclose(fd);
   endtask
 
+  // Coalescing settings given to a run replace those of its case
+  function automatic logic [31:0] coalescing_value(input logic [11:0] offset,
+                                                   input logic [31:0] value);
+    logic [31:0] given;
+    if (offset == R_COAL_COUNT && $value$plusargs("coal_count=%d", given)) return given;
+    if (offset == R_COAL_TIMEOUT && $value$plusargs("coal_timeout=%d", given)) return given;
+    if (offset == R_IRQ_MASK && $value$plusargs("irq_mask=%h", given)) return given;
+    return value;
+  endfunction
+
   task automatic run_setup(input string path);
     int                     fd;
     string                  line;
@@ -105,7 +115,7 @@ module ptd_tb_case
         if ($sscanf(line, "%s %h %h", command, offset, value) != 3) begin
           fail($sformatf("bad setup line '%s'", line));
         end
-        u_drv.reg_write(offset[11:0], value);
+        u_drv.reg_write(offset[11:0], coalescing_value(offset[11:0], value));
       end else if (command == "WAIT") begin
         if ($sscanf(line, "%s %d", command, count) != 2) begin
           fail($sformatf("bad setup line '%s'", line));

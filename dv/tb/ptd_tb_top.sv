@@ -222,6 +222,37 @@ module ptd_tb_top
       .irq  (irq)
   );
 
+  ptd_irq_checker #(
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_irq_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .irq           (irq)
+  );
+
   // ===========================================================================
   // Software side
   // ===========================================================================
@@ -333,6 +364,7 @@ module ptd_tb_top
     else u_tests.run(directed);
 
     if (u_mem.unused_faults() != "") fail(u_mem.unused_faults());
+    u_irq_check.finish();
     $display("PASS %s", test_name);
     $finish;
   end

@@ -10,6 +10,7 @@ TB_SOURCES := $(TB_DIR)/ptd_tb_pkg.sv \
               $(TB_DIR)/ptd_axi_mem_bfm.sv \
               $(TB_DIR)/ptd_axil_master.sv \
               $(TB_DIR)/ptd_irq_monitor.sv \
+              $(TB_DIR)/ptd_irq_checker.sv \
               $(TB_DIR)/ptd_tb_driver.sv \
               $(TB_DIR)/ptd_tb_case.sv \
               $(TB_DIR)/ptd_tb_tests.sv \
