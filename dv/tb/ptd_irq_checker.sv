@@ -19,6 +19,7 @@ module ptd_irq_checker
     input logic              s_axil_wready,
     input logic [      31:0] s_axil_wdata,
     input logic [       3:0] s_axil_wstrb,
+    input logic              s_axil_bvalid,
     input logic              s_axil_arvalid,
     input logic              s_axil_arready,
     input logic [      11:0] s_axil_araddr,
@@ -38,18 +39,20 @@ module ptd_irq_checker
 );
 
   // The reference runs at the earliest timing the interface specification
-  // allows. The port may follow it by up to IRQ_LAG cycles: one for a status
-  // bit loaded at the end of the cycle in which its condition holds, and
-  // WRITE_LAG for a register write, which the specification lets take effect
-  // at any time. A cause whose condition differs between the two effect times
-  // of a CPL_CONS write is unknown (X) until a clear settles it.
-  localparam int unsigned WRITE_LAG = 1;
-  localparam int unsigned IRQ_LAG = 1 + WRITE_LAG;
+  // allows. The port may follow it by IRQ_LAG cycles, for a status bit loaded
+  // at the end of the cycle in which its condition holds. A register write
+  // takes effect from the cycle after its handshake up to its write response.
+  // In between, every output that the write can change is unknown, and a
+  // cause that differs between the two is unknown until a clear settles it.
+  // Unknown bits are kept in masks beside the values, because the simulator
+  // has no X.
+  localparam int unsigned IRQ_LAG = 1;
 
   // A completion write response moves CPL_PROD in the next cycle, because an
   // error record sets ERROR in the cycle after it is written. +cpl_delay=N
-  // moves it N cycles after the response instead, as a waiver of that
-  // latency alone while the rest of the model is checked.
+  // moves it N cycles after an OKAY response instead, as a waiver of that
+  // latency alone while the rest of the model is checked. A failed response
+  // sets CPL_ERR.VALID in the next cycle either way.
   localparam int unsigned CPL_DELAY = 1;
   localparam int unsigned AGE_MAX = (1 << 24) - 1;
   localparam int unsigned MAX_SLOTS = 1 << 15;
@@ -61,6 +64,7 @@ module ptd_irq_checker
   } cpl_write_t;
 
   bit                     enabled;
+  bit                     trace;
 
   // ===========================================================================
   // Reference state, as seen in the current cycle
@@ -72,9 +76,11 @@ module ptd_irq_checker
   int unsigned            cpl_log2;
   bit                     ring_enable     [      2];
   int unsigned            prod;
+  int unsigned            prod_answered;
   int unsigned            cons;
   int unsigned            age;
   logic            [ 3:0] status;
+  logic            [ 3:0] status_unknown;
   bit                     cpl_valid;
   bit                     slot_error      [MAX_SLOTS];
   int unsigned            errors_pending;
@@ -83,18 +89,26 @@ module ptd_irq_checker
   cpl_write_t             cpl_writes      [        $];
   int unsigned            stale;
 
-  // Responses waiting for the completion delay
+  // Records answered and waiting for the completion delay
   typedef struct packed {
     logic [63:0] due;
-    logic [1:0]  resp;
+    logic [31:0] slot;
+    logic [31:0] count;
   } response_t;
 
   int unsigned            cpl_delay;
 
-  // Causes as they stand if the last CPL_CONS write has not yet taken effect
-  longint unsigned        old_until;
+  // Register write between its handshake and its response, and the causes
+  // as they stand if it has not yet taken effect
+  bit                     write_open;
+  bit                     cons_open;
+  logic            [ 2:0] clear_open;
+  logic            [ 2:0] clear_blocked;
+  logic            [ 3:0] old_mask;
   int unsigned            old_cons;
-  int unsigned            old_age;
+  int unsigned            age_low;
+  int unsigned            age_early;
+  int unsigned            age_late;
   int unsigned            old_errors;
   longint unsigned        now;
   response_t              responses       [        $];
@@ -108,7 +122,9 @@ module ptd_irq_checker
 
   // Reference outputs of this and the last IRQ_LAG cycles, newest first
   logic                   irq_history     [IRQ_LAG+1];
+  logic                   irq_unknown     [IRQ_LAG+1];
   logic            [ 3:0] status_history  [IRQ_LAG+1];
+  logic            [ 3:0] unknown_history [IRQ_LAG+1];
   int unsigned            prod_history    [IRQ_LAG+1];
 
   // Register read in flight
@@ -126,8 +142,6 @@ module ptd_irq_checker
   string                  report_text;
   longint unsigned        ref_rise_cycle;
   longint unsigned        ref_fall_cycle;
-  longint unsigned        rise_lag_max;
-  longint unsigned        fall_lag_max;
 
   // Statistics
   int unsigned            timer_sets;
@@ -182,22 +196,33 @@ module ptd_irq_checker
     ring_enable[0] = 1'b0;
     ring_enable[1] = 1'b0;
     prod           = 0;
+    prod_answered  = 0;
     cons           = 0;
+    old_cons       = 0;
+    old_errors     = 0;
     age            = 0;
+    age_low        = 0;
     status         = '0;
+    status_unknown = '0;
+    old_mask       = '0;
     cpl_valid      = 1'b0;
     errors_pending = 0;
     foreach (slot_error[i]) slot_error[i] = 1'b0;
     cpl_writes.delete();
     responses.delete();
-    old_until = 0;
+    write_open    = 1'b0;
+    cons_open     = 1'b0;
+    clear_open    = '0;
+    clear_blocked = '0;
     stale     = 0;
     aw_seen   = 1'b0;
     w_seen    = 1'b0;
     read_open = 1'b0;
     for (int d = 0; d <= IRQ_LAG; d++) begin
-      irq_history[d]    = 1'b0;
-      status_history[d] = '0;
+      irq_history[d]     = 1'b0;
+      irq_unknown[d]     = 1'b0;
+      status_history[d]  = '0;
+      unknown_history[d] = '0;
       prod_history[d]   = 0;
     end
   endfunction
@@ -205,8 +230,12 @@ module ptd_irq_checker
   // BASE or SIZE accepted: both indexes restart
   function automatic void restart_ring();
     prod           = 0;
+    prod_answered  = 0;
     cons           = 0;
+    old_cons       = 0;
+    old_errors     = 0;
     age            = 0;
+    age_low        = 0;
     errors_pending = 0;
     foreach (slot_error[i]) slot_error[i] = 1'b0;
   endfunction
@@ -226,7 +255,10 @@ module ptd_irq_checker
     cons_written = 1'b0;
     case (addr)
       R_IRQ_STATUS:   clear = data[2:0] & {3{strb[0]}};
-      R_IRQ_MASK:     irq_mask = 4'(merge(32'(irq_mask), data, strb));
+      R_IRQ_MASK: begin
+        old_mask = irq_mask;
+        irq_mask = 4'(merge(32'(irq_mask), data, strb));
+      end
       R_COAL_COUNT:   coal_count = 16'(merge(32'(coal_count), data, strb));
       R_COAL_TIMEOUT: coal_timeout = 24'(merge(32'(coal_timeout), data, strb));
       R_CPL_ERR:      if (data[0] && strb[0]) cpl_valid = 1'b0;
@@ -236,9 +268,8 @@ module ptd_irq_checker
         value = merge(32'(cons), data, strb) & 32'hFFFF;
         ahead = (value + cpl_size() - cons) % cpl_size();
         if (value < cpl_size() && ahead <= pending()) begin
-          old_until  = now + WRITE_LAG;
+          cons_open  = 1'b1;
           old_cons   = cons;
-          old_age    = age;
           old_errors = errors_pending;
           for (int unsigned n = 0; n < ahead; n++) begin
             if (slot_error[(cons+n)%cpl_size()]) errors_pending--;
@@ -292,8 +323,6 @@ module ptd_irq_checker
 
   function automatic void take_response(input logic [1:0] resp);
     cpl_write_t write;
-    record_t    record;
-    int unsigned slot;
     if (cpl_writes.size() == 0) fail("completion write response without a write");
     write = cpl_writes.pop_front();
 
@@ -302,17 +331,24 @@ module ptd_irq_checker
       stale--;
       return;
     end
-    if (write.slot != prod) begin
+    if (write.slot != prod_answered) begin
       fail($sformatf("completion write at slot %0d answered with CPL_PROD at %0d", write.slot,
-                     prod));
+                     prod_answered));
     end
     if (resp != RESP_OKAY) begin
       cpl_valid = 1'b1;
       stale     = cpl_writes.size();
       return;
     end
-    for (int unsigned n = 0; n < write.count; n++) begin
-      slot   = write.slot + n;
+    prod_answered = (prod_answered + write.count) % cpl_size();
+    responses.push_back('{due: now + 64'(cpl_delay) - 1, slot: write.slot, count: write.count});
+  endfunction
+
+  function automatic void advance_prod(input int unsigned first, input int unsigned count);
+    record_t     record;
+    int unsigned slot;
+    for (int unsigned n = 0; n < count; n++) begin
+      slot   = first + n;
       record = u_mem.mem.read_record(cpl_base + longint'(slot) * CPL_BYTES);
       if (record[8*STATUS_BYTE+:8] != 8'(ST_OK)) begin
         slot_error[slot] = 1'b1;
@@ -320,7 +356,7 @@ module ptd_irq_checker
         old_errors++;
       end
     end
-    prod = (prod + write.count) % cpl_size();
+    prod = (prod + count) % cpl_size();
   endfunction
 
   // ===========================================================================
@@ -330,7 +366,11 @@ module ptd_irq_checker
     int unsigned        pending_before = pending();
     int unsigned        old_pending_before;
     int unsigned        old_pending;
-    logic               irq_next = |(status & irq_mask);
+    logic               irq_next = |(status & ~status_unknown & irq_mask);
+    logic               irq_next_unknown = !irq_next && |(status_unknown & irq_mask);
+    logic               irq_old = |(status & ~status_unknown & old_mask);
+    logic        [ 2:0] condition_unknown = '0;
+    bit                 closing;
     logic        [ 2:0] clear = '0;
     logic        [ 2:0] condition;
     logic        [ 2:0] old_condition;
@@ -346,10 +386,21 @@ module ptd_irq_checker
       write_data = s_axil_wdata;
       write_strb = s_axil_wstrb;
     end
+    // Output changes of a mask write may come late
+    if (write_open && !irq_next_unknown && irq_next != irq_old) irq_next_unknown = 1'b1;
+
+    // A write response closes the window of its write, one cycle later
+    closing = write_open && s_axil_bvalid;
     if (aw_seen && w_seen) begin
-      aw_seen = 1'b0;
-      w_seen  = 1'b0;
+      aw_seen    = 1'b0;
+      w_seen     = 1'b0;
+      write_open = 1'b1;
+      closing    = 1'b0;
+      old_mask   = irq_mask;
       apply_write(write_addr, write_data, write_strb, clear, cons_written);
+      clear_open    = clear;
+      clear_blocked = '0;
+      if (trace) note($sformatf("irq ref: write %03h %08h, %s", write_addr, write_data, state_text()));
     end
     old_pending_before = (prod + cpl_size() - old_cons) % cpl_size();
 
@@ -357,43 +408,82 @@ module ptd_irq_checker
     if (m_axi_awvalid && m_axi_awready && m_axi_awid == ID_W'(WID_CPL)) begin
       issue_write(longint'(m_axi_awaddr), int'(m_axi_awlen) + 1);
     end
-    if (m_axi_bvalid && m_axi_bready && m_axi_bid == ID_W'(WID_CPL)) begin
-      responses.push_back('{due: now + 64'(cpl_delay) - 1, resp: m_axi_bresp});
-    end
+    if (m_axi_bvalid && m_axi_bready && m_axi_bid == ID_W'(WID_CPL)) take_response(m_axi_bresp);
     while (responses.size() != 0 && responses[0].due <= now) begin
-      take_response(responses[0].resp);
+      if (trace) note($sformatf("irq ref: records %0d to %0d answered", responses[0].slot,
+                                responses[0].slot + responses[0].count - 1));
+      advance_prod(responses[0].slot, responses[0].count);
       void'(responses.pop_front());
     end
     now++;
 
-    // Age counter, also as if the last CPL_CONS write were still to come
-    if (old_until >= now && old_pending_before != 0 && old_age < AGE_MAX) old_age++;
-    else if (old_until >= now && old_pending_before == 0) old_age = 0;
+    // Age counter restarted at the earliest and at the latest effect of the
+    // last CPL_CONS write
     if (cons_written || pending_before == 0) age = 0;
     else if (age < AGE_MAX) age++;
+    if (cons_open && closing || old_pending_before == 0) age_low = 0;
+    else if (age_low < AGE_MAX) age_low++;
+    age_early = age > age_low ? age : age_low;
+    age_late  = age > age_low ? age_low : age;
 
     // Causes
     condition[0] = coal_count != 0 && pending() >= coal_count;
-    condition[1] = coal_timeout != 0 && pending() > 0 && age >= coal_timeout;
+    condition[1] = coal_timeout != 0 && pending() > 0 && age_early >= coal_timeout;
+    if (condition[1] && age_late < coal_timeout) condition_unknown[1] = 1'b1;
     condition[2] = errors_pending != 0;
-    if (old_until >= now) begin
+    if (cons_open) begin
       old_pending      = (prod + cpl_size() - old_cons) % cpl_size();
       old_condition[0] = coal_count != 0 && old_pending >= coal_count;
-      old_condition[1] = coal_timeout != 0 && old_pending > 0 && old_age >= coal_timeout;
+      old_condition[1] = coal_timeout != 0 && old_pending > 0 && age_low >= coal_timeout;
       old_condition[2] = old_errors != 0;
-      for (int b = 0; b < 3; b++) if (old_condition[b] != condition[b]) condition[b] = 1'bx;
+      condition_unknown |= old_condition ^ condition;
     end
-    status[2:0] = (status[2:0] & ~clear) | condition;
+    if (trace && (condition != status_history[0][2:0] || condition_unknown != 0 || clear != 0)) begin
+      note($sformatf("irq ref: causes %03b, unknown %03b, clear %03b, %s", condition,
+                     condition_unknown, clear, state_text()));
+    end
+    // A clear takes effect somewhere in its window, so a cleared bit is X
+    // until the window closes, and stays X if its condition held in between
+    for (int b = 0; b < 3; b++) begin
+      bit cause_set = condition[b] && !condition_unknown[b];
+      bit cause_clear = !condition[b] && !condition_unknown[b];
+      bit bit_clear = !status[b] && !status_unknown[b];
+      if (clear_open[b] && !cause_clear) clear_blocked[b] = 1'b1;
+      if (cause_set || (!clear_open[b] && status[b] && !status_unknown[b])) begin
+        status[b]         = 1'b1;
+        status_unknown[b] = 1'b0;
+      end else if (!clear_open[b] || (!closing && bit_clear)) begin
+        status_unknown[b] = status_unknown[b] || condition_unknown[b];
+        status[b]         = 1'b0;
+      end else if (!closing || clear_blocked[b] || condition_unknown[b]) begin
+        status[b]         = 1'b0;
+        status_unknown[b] = 1'b1;
+      end else begin
+        status[b]         = 1'b0;
+        status_unknown[b] = 1'b0;
+      end
+    end
+    if (closing) begin
+      write_open = 1'b0;
+      cons_open  = 1'b0;
+      clear_open = '0;
+      old_cons   = cons;
+      old_errors = errors_pending;
+    end
     status[3]    = cpl_valid;
     if (status[1] && !timer_before) timer_sets++;
 
     for (int d = IRQ_LAG; d > 0; d--) begin
-      irq_history[d]    = irq_history[d-1];
-      status_history[d] = status_history[d-1];
+      irq_history[d]     = irq_history[d-1];
+      irq_unknown[d]     = irq_unknown[d-1];
+      status_history[d]  = status_history[d-1];
+      unknown_history[d] = unknown_history[d-1];
       prod_history[d]   = prod_history[d-1];
     end
-    irq_history[0]    = irq_next;
-    status_history[0] = status;
+    irq_history[0]     = irq_next;
+    irq_unknown[0]     = irq_next_unknown;
+    status_history[0]  = status;
+    unknown_history[0] = status_unknown;
     prod_history[0]   = prod;
   endfunction
 
@@ -404,20 +494,15 @@ module ptd_irq_checker
     bit    match = 1'b0;
     string text = "";
     for (int d = 0; d <= IRQ_LAG; d++) begin
-      if (irq === irq_history[d] || irq_history[d] === 1'bx) match = 1'b1;
-      text = {text, $sformatf("%0d", irq_history[d])};
+      if (irq === irq_history[d] || irq_unknown[d]) match = 1'b1;
+      text = {text, irq_unknown[d] ? "?" : $sformatf("%0d", irq_history[d])};
     end
 
     // Edges of the reference and of the port
     if (irq_history[0] && !irq_history[1]) ref_rise_cycle = cycle;
     if (!irq_history[0] && irq_history[1]) ref_fall_cycle = cycle;
     if (irq !== irq_seen) begin
-      if (irq) begin
-        irq_rises++;
-        if (cycle - ref_rise_cycle > rise_lag_max) rise_lag_max = cycle - ref_rise_cycle;
-      end else if (cycle - ref_fall_cycle > fall_lag_max) begin
-        fall_lag_max = cycle - ref_fall_cycle;
-      end
+      if (irq) irq_rises++;
       if (report_due) begin
         report_text = {
           report_text,
@@ -426,6 +511,7 @@ module ptd_irq_checker
         };
       end
     end
+    if (trace && irq !== irq_seen) note($sformatf("irq ref: irq went %0d", irq));
     irq_seen = irq;
 
     if (!match && !report_due) begin
@@ -440,8 +526,8 @@ module ptd_irq_checker
 
   function automatic void add_to_window(input int d);
     for (int b = 0; b < 4; b++) begin
-      if (status_history[d][b] !== 1'b0) seen_one[b] = 1'b1;
-      if (status_history[d][b] !== 1'b1) seen_zero[b] = 1'b1;
+      if (status_history[d][b] || unknown_history[d][b]) seen_one[b] = 1'b1;
+      if (!status_history[d][b] || unknown_history[d][b]) seen_zero[b] = 1'b1;
     end
     prod_seen.push_back(prod_history[d]);
   endfunction
@@ -490,6 +576,7 @@ module ptd_irq_checker
 
   initial begin
     enabled    = $test$plusargs("irq_ref");
+    trace      = $test$plusargs("irq_trace");
     cpl_delay  = CPL_DELAY;
     void'($value$plusargs("cpl_delay=%d", cpl_delay));
     if (cpl_delay == 0) fail("+cpl_delay must be 1 or more");
@@ -503,8 +590,6 @@ module ptd_irq_checker
     report_due = 1'b0;
     ref_rise_cycle = 0;
     ref_fall_cycle = 0;
-    rise_lag_max = 0;
-    fall_lag_max = 0;
     reset_state();
     if (enabled) begin
       forever begin
@@ -530,12 +615,10 @@ module ptd_irq_checker
     if (!enabled) return;
     if (report_due) fail(report_text);
     note($sformatf(
-         "interrupt reference, completion delay %0d: TIMER set %0d times, irq rose %0d times (lag up to %0d, falls up to %0d), %0d IRQ_STATUS reads (%0d with TIMER), %0d CPL_PROD reads",
+         "interrupt reference, completion delay %0d: TIMER set %0d times, irq rose %0d times, %0d IRQ_STATUS reads (%0d with TIMER), %0d CPL_PROD reads",
          cpl_delay,
          timer_sets,
          irq_rises,
-         rise_lag_max,
-         fall_lag_max,
          status_reads,
          timer_reads,
          prod_reads

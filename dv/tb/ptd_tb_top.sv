@@ -235,6 +235,7 @@ module ptd_tb_top
       .s_axil_wready (s_axil_wready),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
       .s_axil_arvalid(s_axil_arvalid),
       .s_axil_arready(s_axil_arready),
       .s_axil_araddr (s_axil_araddr),
