@@ -74,7 +74,7 @@ module ptd_irq_checker
   logic            [ 3:0] irq_mask;
   longint unsigned        cpl_base;
   int unsigned            cpl_log2;
-  bit                     ring_enable     [      2];
+  bit                     ring_enable    [        2];
   int unsigned            prod;
   int unsigned            prod_answered;
   int unsigned            cons;
@@ -82,11 +82,11 @@ module ptd_irq_checker
   logic            [ 3:0] status;
   logic            [ 3:0] status_unknown;
   bit                     cpl_valid;
-  bit                     slot_error      [MAX_SLOTS];
+  bit                     slot_error     [MAX_SLOTS];
   int unsigned            errors_pending;
 
   // Completion writes issued, and how many of them went out before a failure
-  cpl_write_t             cpl_writes      [        $];
+  cpl_write_t             cpl_writes     [        $];
   int unsigned            stale;
 
   // Records answered and waiting for the completion delay
@@ -111,7 +111,7 @@ module ptd_irq_checker
   int unsigned            age_late;
   int unsigned            old_errors;
   longint unsigned        now;
-  response_t              responses       [        $];
+  response_t              responses      [        $];
 
   // Register write being assembled
   bit                     aw_seen;
@@ -121,35 +121,35 @@ module ptd_irq_checker
   logic            [ 3:0] write_strb;
 
   // Reference outputs of this and the last IRQ_LAG cycles, newest first
-  logic                   irq_history     [IRQ_LAG+1];
-  logic                   irq_unknown     [IRQ_LAG+1];
-  logic            [ 3:0] status_history  [IRQ_LAG+1];
-  logic            [ 3:0] unknown_history [IRQ_LAG+1];
-  int unsigned            prod_history    [IRQ_LAG+1];
+  logic                   irq_history    [IRQ_LAG+1];
+  logic                   irq_unknown    [IRQ_LAG+1];
+  logic            [ 3:0] status_history [IRQ_LAG+1];
+  logic            [ 3:0] unknown_history[IRQ_LAG+1];
+  int unsigned            prod_history   [IRQ_LAG+1];
 
   // Register read in flight
   bit                     read_open;
   logic            [11:0] read_addr;
   logic            [ 3:0] seen_one;
   logic            [ 3:0] seen_zero;
-  int unsigned            prod_seen       [        $];
+  int unsigned            prod_seen      [        $];
 
   // A mismatch of the line is reported some cycles later, with the edges
   // that followed it, so the report shows by how much the port was late
   localparam int unsigned REPORT_DELAY = 64;
-  bit                     report_due;
-  longint unsigned        report_cycle;
-  string                  report_text;
-  longint unsigned        ref_rise_cycle;
-  longint unsigned        ref_fall_cycle;
+  bit              report_due;
+  longint unsigned report_cycle;
+  string           report_text;
+  longint unsigned ref_rise_cycle;
+  longint unsigned ref_fall_cycle;
 
   // Statistics
-  int unsigned            timer_sets;
-  int unsigned            irq_rises;
-  int unsigned            status_reads;
-  int unsigned            timer_reads;
-  int unsigned            prod_reads;
-  logic                   irq_seen;
+  int unsigned     timer_sets;
+  int unsigned     irq_rises;
+  int unsigned     status_reads;
+  int unsigned     timer_reads;
+  int unsigned     prod_reads;
+  logic            irq_seen;
 
   function automatic int unsigned cpl_size();
     return 1 << cpl_log2;
@@ -214,16 +214,16 @@ module ptd_irq_checker
     cons_open     = 1'b0;
     clear_open    = '0;
     clear_blocked = '0;
-    stale     = 0;
-    aw_seen   = 1'b0;
-    w_seen    = 1'b0;
-    read_open = 1'b0;
+    stale         = 0;
+    aw_seen       = 1'b0;
+    w_seen        = 1'b0;
+    read_open     = 1'b0;
     for (int d = 0; d <= IRQ_LAG; d++) begin
       irq_history[d]     = 1'b0;
       irq_unknown[d]     = 1'b0;
       status_history[d]  = '0;
       unknown_history[d] = '0;
-      prod_history[d]   = 0;
+      prod_history[d]    = 0;
     end
   endfunction
 
@@ -300,7 +300,7 @@ module ptd_irq_checker
           restart_ring();
         end
       end
-      default: ;
+      default:        ;
     endcase
   endfunction
 
@@ -311,12 +311,22 @@ module ptd_irq_checker
     longint unsigned offset = addr - cpl_base;
     int unsigned     slot = int'(offset / CPL_BYTES);
     if (addr < cpl_base || offset % CPL_BYTES != 0 || slot + beats > cpl_size()) begin
-      fail($sformatf("completion write at %012h, %0d beats, outside the ring of %0d at %012h",
-                     addr, beats, cpl_size(), cpl_base));
+      fail($sformatf(
+           "completion write at %012h, %0d beats, outside the ring of %0d at %012h",
+           addr,
+           beats,
+           cpl_size(),
+           cpl_base
+           ));
     end
     if (cpl_valid || stale != 0) begin
-      fail($sformatf("completion write at slot %0d issued with CPL_ERR.VALID %0d and %0d %s",
-                     slot, cpl_valid, stale, "earlier writes still unanswered"));
+      fail($sformatf(
+           "completion write at slot %0d issued with CPL_ERR.VALID %0d and %0d %s",
+           slot,
+           cpl_valid,
+           stale,
+           "earlier writes still unanswered"
+           ));
     end
     cpl_writes.push_back('{slot: slot, count: beats});
   endfunction
@@ -332,8 +342,9 @@ module ptd_irq_checker
       return;
     end
     if (write.slot != prod_answered) begin
-      fail($sformatf("completion write at slot %0d answered with CPL_PROD at %0d", write.slot,
-                     prod_answered));
+      fail($sformatf(
+           "completion write at slot %0d answered with CPL_PROD at %0d", write.slot, prod_answered
+           ));
     end
     if (resp != RESP_OKAY) begin
       cpl_valid = 1'b1;
@@ -363,19 +374,19 @@ module ptd_irq_checker
   // One cycle of the reference
   // ===========================================================================
   function automatic void step();
-    int unsigned        pending_before = pending();
-    int unsigned        old_pending_before;
-    int unsigned        old_pending;
-    logic               irq_next = |(status & ~status_unknown & irq_mask);
-    logic               irq_next_unknown = !irq_next && |(status_unknown & irq_mask);
-    logic               irq_old = |(status & ~status_unknown & old_mask);
-    logic        [ 2:0] condition_unknown = '0;
-    bit                 closing;
-    logic        [ 2:0] clear = '0;
-    logic        [ 2:0] condition;
-    logic        [ 2:0] old_condition;
-    bit                 cons_written = 1'b0;
-    logic               timer_before = status[1];
+    int unsigned       pending_before = pending();
+    int unsigned       old_pending_before;
+    int unsigned       old_pending;
+    logic              irq_next = |(status & ~status_unknown & irq_mask);
+    logic              irq_next_unknown = !irq_next && |(status_unknown & irq_mask);
+    logic              irq_old = |(status & ~status_unknown & old_mask);
+    logic        [2:0] condition_unknown = '0;
+    bit                closing;
+    logic        [2:0] clear = '0;
+    logic        [2:0] condition;
+    logic        [2:0] old_condition;
+    bit                cons_written = 1'b0;
+    logic              timer_before = status[1];
 
     if (s_axil_awvalid && s_axil_awready) begin
       aw_seen    = 1'b1;
@@ -400,7 +411,8 @@ module ptd_irq_checker
       apply_write(write_addr, write_data, write_strb, clear, cons_written);
       clear_open    = clear;
       clear_blocked = '0;
-      if (trace) note($sformatf("irq ref: write %03h %08h, %s", write_addr, write_data, state_text()));
+      if (trace)
+        note($sformatf("irq ref: write %03h %08h, %s", write_addr, write_data, state_text()));
     end
     old_pending_before = (prod + cpl_size() - old_cons) % cpl_size();
 
@@ -410,8 +422,12 @@ module ptd_irq_checker
     end
     if (m_axi_bvalid && m_axi_bready && m_axi_bid == ID_W'(WID_CPL)) take_response(m_axi_bresp);
     while (responses.size() != 0 && responses[0].due <= now) begin
-      if (trace) note($sformatf("irq ref: records %0d to %0d answered", responses[0].slot,
-                                responses[0].slot + responses[0].count - 1));
+      if (trace)
+        note($sformatf(
+             "irq ref: records %0d to %0d answered",
+             responses[0].slot,
+             responses[0].slot + responses[0].count - 1
+             ));
       advance_prod(responses[0].slot, responses[0].count);
       void'(responses.pop_front());
     end
@@ -424,7 +440,7 @@ module ptd_irq_checker
     if (cons_open && closing || old_pending_before == 0) age_low = 0;
     else if (age_low < AGE_MAX) age_low++;
     age_early = age > age_low ? age : age_low;
-    age_late  = age > age_low ? age_low : age;
+    age_late = age > age_low ? age_low : age;
 
     // Causes
     condition[0] = coal_count != 0 && pending() >= coal_count;
@@ -439,8 +455,13 @@ module ptd_irq_checker
       condition_unknown |= old_condition ^ condition;
     end
     if (trace && (condition != status_history[0][2:0] || condition_unknown != 0 || clear != 0)) begin
-      note($sformatf("irq ref: causes %03b, unknown %03b, clear %03b, %s", condition,
-                     condition_unknown, clear, state_text()));
+      note($sformatf(
+           "irq ref: causes %03b, unknown %03b, clear %03b, %s",
+           condition,
+           condition_unknown,
+           clear,
+           state_text()
+           ));
     end
     // A clear takes effect somewhere in its window, so a cleared bit is X
     // until the window closes, and stays X if its condition held in between
@@ -470,7 +491,7 @@ module ptd_irq_checker
       old_cons   = cons;
       old_errors = errors_pending;
     end
-    status[3]    = cpl_valid;
+    status[3] = cpl_valid;
     if (status[1] && !timer_before) timer_sets++;
 
     for (int d = IRQ_LAG; d > 0; d--) begin
@@ -478,13 +499,13 @@ module ptd_irq_checker
       irq_unknown[d]     = irq_unknown[d-1];
       status_history[d]  = status_history[d-1];
       unknown_history[d] = unknown_history[d-1];
-      prod_history[d]   = prod_history[d-1];
+      prod_history[d]    = prod_history[d-1];
     end
     irq_history[0]     = irq_next;
     irq_unknown[0]     = irq_next_unknown;
     status_history[0]  = status;
     unknown_history[0] = status_unknown;
-    prod_history[0]   = prod;
+    prod_history[0]    = prod;
   endfunction
 
   // ===========================================================================
@@ -506,8 +527,12 @@ module ptd_irq_checker
       if (report_due) begin
         report_text = {
           report_text,
-          $sformatf(", irq went %0d at cycle %0d, %0d cycles after the reference", irq, cycle,
-                    cycle - (irq ? ref_rise_cycle : ref_fall_cycle))
+          $sformatf(
+              ", irq went %0d at cycle %0d, %0d cycles after the reference",
+              irq,
+              cycle,
+              cycle - (irq ? ref_rise_cycle : ref_fall_cycle)
+          )
         };
       end
     end
@@ -515,11 +540,16 @@ module ptd_irq_checker
     irq_seen = irq;
 
     if (!match && !report_due) begin
-      report_due   = 1'b1;
+      report_due = 1'b1;
       report_cycle = cycle + REPORT_DELAY;
-      report_text  = $sformatf(
-          "irq %0d at cycle %0d, reference %s over the last %0d cycles, newest first; %s", irq,
-          cycle, text, IRQ_LAG + 1, state_text());
+      report_text = $sformatf(
+          "irq %0d at cycle %0d, reference %s over the last %0d cycles, newest first; %s",
+          irq,
+          cycle,
+          text,
+          IRQ_LAG + 1,
+          state_text()
+      );
     end
     if (report_due && cycle >= report_cycle) fail(report_text);
   endfunction
@@ -567,27 +597,34 @@ module ptd_irq_checker
       return;
     end
     if (!good) begin
-      fail($sformatf("%s read %08h, reference %s; %s", name, s_axil_rdata,
-                     name == "CPL_PROD" ? $sformatf("%p", prod_seen) :
-                     $sformatf("bits seen set %01h, seen clear %01h", seen_one, seen_zero),
-                     state_text()));
+      fail($sformatf(
+           "%s read %08h, reference %s; %s",
+           name,
+           s_axil_rdata,
+           name == "CPL_PROD" ? $sformatf(
+               "%p", prod_seen
+           ) : $sformatf(
+               "bits seen set %01h, seen clear %01h", seen_one, seen_zero
+           ),
+           state_text()
+           ));
     end
   endfunction
 
   initial begin
-    enabled    = $test$plusargs("irq_ref");
-    trace      = $test$plusargs("irq_trace");
-    cpl_delay  = CPL_DELAY;
+    enabled   = $test$plusargs("irq_ref");
+    trace     = $test$plusargs("irq_trace");
+    cpl_delay = CPL_DELAY;
     void'($value$plusargs("cpl_delay=%d", cpl_delay));
     if (cpl_delay == 0) fail("+cpl_delay must be 1 or more");
-    now        = 0;
-    timer_sets = 0;
-    irq_rises  = 0;
-    status_reads = 0;
-    timer_reads  = 0;
-    prod_reads   = 0;
-    irq_seen   = 1'b0;
-    report_due = 1'b0;
+    now            = 0;
+    timer_sets     = 0;
+    irq_rises      = 0;
+    status_reads   = 0;
+    timer_reads    = 0;
+    prod_reads     = 0;
+    irq_seen       = 1'b0;
+    report_due     = 1'b0;
     ref_rise_cycle = 0;
     ref_fall_cycle = 0;
     reset_state();
