@@ -146,6 +146,7 @@ module ptd_dma_rd_client
   logic        [     FREE_W-1:0] free_q;
 
   logic                          iss_failed;
+  logic                          beat_fail;
   logic                          iss_abandon;
   logic                          iss_end;
   logic                          load;
@@ -165,8 +166,11 @@ module ptd_dma_rd_client
   assign beats_rest  = beats_left_q - XFER_W'(burst_q);
   assign burst_next  = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
 
-  // A burst is requested only when the whole of it fits in the buffer
-  assign issue_valid = iss_valid_q && !iss_failed && (free_q >= FREE_W'(burst_q));
+  // A burst is requested only when the whole of it fits in the buffer. An
+  // error beat holds the request for one cycle, because the failure reaches
+  // slot_failed_q only in the next cycle.
+  assign beat_fail   = beat_valid && beat_resp[1];
+  assign issue_valid = iss_valid_q && !iss_failed && !beat_fail && (free_q >= FREE_W'(burst_q));
   assign issue_addr  = {next_beat_q, {BEAT_OFS_W{1'b0}}};
   assign issue_len   = AXI_LEN_W'(burst_q - 1'b1);
 

@@ -260,6 +260,7 @@ module ptd_dma_wr_client
   logic                          last_q;
 
   logic                          iss_failed;
+  logic                          resp_fail;
   logic                          iss_end;
   logic                          load;
   xfer_beats_t                   beats_rest;
@@ -283,8 +284,12 @@ module ptd_dma_wr_client
              && (slot_open_q[iss_slot_q] == '0);
   assign skip_rows = iss_rows - beats_sent_q;
 
-  // A burst is requested only when all of its data is buffered
-  assign issue_valid = iss_valid_q && !iss_failed && (avail >= beats_sent_q + XFER_W'(burst_q));
+  // A burst is requested only when all of its data is buffered. An error
+  // response holds the request for one cycle, because the failure reaches
+  // slot_failed_q only in the next cycle.
+  assign resp_fail = resp_valid && resp_code[1];
+  assign issue_valid = iss_valid_q && !iss_failed && !resp_fail
+                    && (avail >= beats_sent_q + XFER_W'(burst_q));
   assign issue_addr = {next_beat_q, {BEAT_OFS_W{1'b0}}};
   assign issue_len = AXI_LEN_W'(burst_q - 1'b1);
   assign issue_first = (beats_sent_q == '0);

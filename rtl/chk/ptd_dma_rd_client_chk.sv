@@ -17,6 +17,7 @@ module ptd_dma_rd_client_chk #(
     input logic               issue_valid,
     input logic               issue_grant,
     input logic               iss_failed,
+    input logic               iss_error,
     input logic [BURST_W-1:0] burst_q,
     input logic               last_q,
     input logic [ PAGE_W-1:0] page_beat,
@@ -42,6 +43,11 @@ module ptd_dma_rd_client_chk #(
   grant_on_request :
   assert property (issue_grant |-> issue_valid && !iss_failed)
   else $error("FAIL: read burst granted without a request or for a failed transfer");
+
+  // The error beat of the transfer being issued stops it in the same cycle
+  no_grant_on_error :
+  assert property (iss_error |-> !issue_grant)
+  else $error("FAIL: read burst granted in the cycle of its transfer's error beat");
 
   beat_expected :
   assert property (beat_valid |-> !tag_empty)
@@ -102,6 +108,7 @@ bind ptd_dma_rd_client ptd_dma_rd_client_chk #(
     .issue_valid(issue_valid),
     .issue_grant(issue_grant),
     .iss_failed (iss_failed),
+    .iss_error  (iss_valid_q && beat_valid && beat_resp[1] && tag_slot == iss_slot_q),
     .burst_q    (burst_q),
     .last_q     (last_q),
     .page_beat  (next_beat_q[PAGE_W-1:0]),

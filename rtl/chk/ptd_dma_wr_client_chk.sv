@@ -19,6 +19,7 @@ module ptd_dma_wr_client_chk #(
     input logic               issue_valid,
     input logic               issue_grant,
     input logic               iss_failed,
+    input logic               iss_error,
     input logic               last_q,
     input logic [ PAGE_W-1:0] page_beat,
     input logic [ XFER_W-1:0] avail,
@@ -45,6 +46,11 @@ module ptd_dma_wr_client_chk #(
   grant_on_request :
   assert property (issue_grant |-> issue_valid && !iss_failed)
   else $error("FAIL: write burst granted without a request or for a failed transfer");
+
+  // The error response of the transfer being issued stops it in the same cycle
+  no_grant_on_error :
+  assert property (iss_error |-> !issue_grant)
+  else $error("FAIL: write burst granted in the cycle of its transfer's error response");
 
   data_buffered :
   assert property (issue_grant |-> avail >= beats_sent_q + XFER_W'(burst_q))
@@ -110,6 +116,7 @@ bind ptd_dma_wr_client ptd_dma_wr_client_chk #(
     .issue_valid (issue_valid),
     .issue_grant (issue_grant),
     .iss_failed  (iss_failed),
+    .iss_error   (iss_valid_q && resp_valid && resp_code[1] && resp_slot == iss_slot_q),
     .last_q      (last_q),
     .page_beat   (next_beat_q[PAGE_W-1:0]),
     .avail       (avail),
