@@ -317,3 +317,35 @@ the same way before it was built. The faults found are listed below.
      - A failed token that holds a set-up is dropped only when ``agu_ready``
        is set.
      - Top-level run ``dma_err_input_early``.
+
+5. AXI4 manager checks
+======================
+
+The AXI4 manager checker of the top-level testbench compares every burst with
+section 2.4 of the interface specification. The disagreements it found are
+listed below, each with the change made to the design or to the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 26 32
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R24
+     - Encode job with SLVERR on the first burst of its output write and a
+       200-cycle write latency. The failure flag of the transfer is set one
+       cycle after the registered B response, so the write client requests
+       the next 32-beat burst of the failed transfer two cycles after the
+       error response.
+     - Medium
+     - An error B response or R beat holds the burst request of its client in
+       the cycle after it is received, before the failure flag is set. A
+       burst that is already in the two-entry address queue is still
+       requested, so section 2.4 now allows at most one burst of a failed
+       transfer after its error response.
+     - Top-level run ``dma_err_early_lat``; assertion ``no_grant_on_error``
+       in both DMA client checkers.

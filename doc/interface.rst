@@ -94,17 +94,21 @@ Several transfers of one ID can be outstanding at once. Bursts of one ID are
 issued in the order of the transfers they belong to, and the bursts of one
 transfer in address order.
 
-An SLVERR or DECERR response ends the transfer it belongs to and no other. No
-further burst of that transfer is issued. Its read bursts that were already
+An SLVERR or DECERR response ends the transfer it belongs to and no other. A
+burst counts as requested in the first cycle its ARVALID or AWVALID is
+asserted. At most one burst of the failed transfer is requested after the
+cycle in which the error response is accepted (a B response or R beat with
+both valid and ready high), because the block's address queue can already hold
+it. No other burst of that transfer follows. Its read bursts that were already
 issued are accepted to their last beat and their data is discarded. Its write
-bursts that were already issued carry all their W beats, and the bytes of
-such a burst are written when the burst itself succeeds. Bytes that no issued
-burst covers are not written. Later transfers of the same ID and transfers of
-other IDs complete normally. A later read transfer of the same ID can be
-issued while bursts of the failed one are outstanding. If the error arrives
-before the last burst of a failed write transfer has been issued, later write
-transfers of the same ID start only after every issued burst of the failed
-one has its response. What the error does to the job is given in section 12.
+bursts that were already issued carry all their W beats, and the bytes of such
+a burst are written when the burst itself succeeds. Bytes that no issued burst
+covers are not written. Later transfers of the same ID and transfers of other
+IDs complete normally. A later read transfer of the same ID can be issued
+while bursts of the failed one are outstanding. If the error arrives before
+the last burst of a failed write transfer has been issued, later write
+transfers of the same ID start only after every issued burst of the failed one
+has its response. What the error does to the job is given in section 12.
 
 Each client of the manager has its own ID, listed in the table below.
 Responses must return in order within one ID and can be reordered across IDs.
