@@ -349,3 +349,14 @@ specification.
        transfer after its error response.
      - Top-level run ``dma_err_early_lat``; assertion ``no_grant_on_error``
        in both DMA client checkers.
+   * - R25
+     - Table-mode encode job. The encoder reads the interleaver table on read
+       ID 4, while the ID table of section 2.4 gave the table to ID 3.
+     - Low
+     - Specification amended. The table RAM of the decoder is not used by
+       encode jobs, because the encoder has its own table path, and a read
+       on ID 3 would need a client port shared by the AGU and the encoder.
+       Section 2.4 now gives the encode job's table read to ID 4, directly
+       after the job's input read. Its failure still reports transfer code 3.
+     - Top-level runs ``table_mode`` and ``dma_err_each_kind`` (encode table
+       SLVERR).

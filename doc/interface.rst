@@ -112,6 +112,9 @@ has its response. What the error does to the job is given in section 12.
 
 Each client of the manager has its own ID, listed in the table below.
 Responses must return in order within one ID and can be reordered across IDs.
+The encoder reads the interleaver table of a table-mode encode job on its own
+ID 4, directly after that job's input read, because encode jobs do not use
+the table RAM of the decoder.
 
 ===  =================================  ================================
 ID   Read client                        Write client
@@ -119,8 +122,8 @@ ID   Read client                        Write client
 0    Descriptor fetch                   HARQ write-back
 1    Input LLRs                         Hard decisions
 2    HARQ read                          Soft output
-3    Interleaver table                  Completion records
-4    Encoder input                      Encoder output
+3    Interleaver table of decode jobs   Completion records
+4    Encoder input and table            Encoder output
 ===  =================================  ================================
 
 3. Registers
