@@ -360,3 +360,13 @@ specification.
        after the job's input read. Its failure still reports transfer code 3.
      - Top-level runs ``table_mode`` and ``dma_err_each_kind`` (encode table
        SLVERR).
+   * - R26
+     - Combining job at K = 1,024, m = 3 and K0 = 1,540. The HARQ read starts
+       at position 1,478, runs to the buffer end and then reads positions 0
+       to 1,477, so two of its bursts are shorter than the rules for one
+       buffer allow.
+     - Low
+     - Specification amended. The order is intended, because combining walks
+       the circular buffer from the decoder sub-window that holds K0. Section
+       2.4 now states the two transfers and their start position.
+     - Top-level runs ``harq_store_combine`` and ``interleaved_reads``.

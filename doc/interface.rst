@@ -94,6 +94,24 @@ Several transfers of one ID can be outstanding at once. Bursts of one ID are
 issued in the order of the transfers they belong to, and the bursts of one
 transfer in address order.
 
+The HARQ read of a combining job is two transfers, because combining walks
+the circular buffer from K0 (section 8.3). The first reads the Ncb - P bytes
+at HARQ_ADDR + P and the second the P bytes at HARQ_ADDR. The second is left
+out when P is 0. Each is split into bursts like any other buffer, so the last
+beat of the second transfer can be the first beat of the first. P is the
+first position of the decoder sub-window (section 9.4) that holds K0, as given
+in the table below. In it, step x lies in window w = floor(x / S), and
+u(x) = wS + 32 floor((x - wS) / 32) is the first step of its sub-window.
+
+==========================  ==============================================
+K0                          P
+==========================  ==============================================
+K0 < K                      u(K0)
+K <= K0 < K + 2m            K
+K + 2m <= K0 < 3K + 2m      K + 2m + 2 u(x), x = floor((K0 - K - 2m) / 2)
+3K + 2m <= K0               3K + 2m
+==========================  ==============================================
+
 An SLVERR or DECERR response ends the transfer it belongs to and no other. A
 burst counts as requested in the first cycle its ARVALID or AWVALID is
 asserted. At most one burst of the failed transfer is requested after the
