@@ -333,3 +333,56 @@ the same way before it was built. The faults found are listed below.
        clear a cause whose condition still holds.
      - Top-level runs ``irq_error``, ``irq_timer``, ``cpl_write_error`` and
        ``cpl_full_inflight``, whose waveforms show each latency of the table.
+
+5. AXI4 manager checks
+======================
+
+The AXI4 manager checker of the top-level testbench compares every burst with
+section 2.4 of the interface specification. The disagreements it found are
+listed below, each with the change made to the design or to the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 26 32
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R24
+     - Encode job with SLVERR on the first burst of its output write and a
+       200-cycle write latency. The failure flag of the transfer is set one
+       cycle after the registered B response, so the write client requests
+       the next 32-beat burst of the failed transfer two cycles after the
+       error response.
+     - Medium
+     - An error B response or R beat holds the burst request of its client in
+       the cycle after it is received, before the failure flag is set. A
+       burst that is already in the two-entry address queue is still
+       requested, so section 2.4 now allows at most one burst of a failed
+       transfer after its error response.
+     - Top-level run ``dma_err_early_lat``; assertion ``no_grant_on_error``
+       in both DMA client checkers.
+   * - R25
+     - Table-mode encode job. The encoder reads the interleaver table on read
+       ID 4, while the ID table of section 2.4 gave the table to ID 3.
+     - Low
+     - Specification amended. The table RAM of the decoder is not used by
+       encode jobs, because the encoder has its own table path, and a read
+       on ID 3 would need a client port shared by the AGU and the encoder.
+       Section 2.4 now gives the encode job's table read to ID 4, directly
+       after the job's input read. Its failure still reports transfer code 3.
+     - Top-level runs ``table_mode`` and ``dma_err_each_kind`` (encode table
+       SLVERR).
+   * - R26
+     - Combining job at K = 1,024, m = 3 and K0 = 1,540. The HARQ read starts
+       at position 1,478, runs to the buffer end and then reads positions 0
+       to 1,477, so two of its bursts are shorter than the rules for one
+       buffer allow.
+     - Low
+     - Specification amended. The order is intended, because combining walks
+       the circular buffer from the decoder sub-window that holds K0. Section
+       2.4 now states the two transfers and their start position.
+     - Top-level runs ``harq_store_combine`` and ``interleaved_reads``.
