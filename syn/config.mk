@@ -44,6 +44,21 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # =============================================================================
+# Layout pieces
+# =============================================================================
+# A body piece is its unit without the sub-units laid out in other pieces. They
+# are cut out after elaboration, and their connections become ports.
+PTD_CUT_ptd_derm_body_flat    = u_derm.u_in_bytes u_derm.g_harq_rd.u_harq_bytes u_derm.u_expand \
+                                u_derm.g_wb.u_wb
+PTD_CUT_ptd_dma_body_flat     = $(foreach e,rd wr,$(foreach c,0 1 2 3 4,u_dma.u_$(e).g_client[$(c)].u_client))
+PTD_CUT_ptd_encoder_body_flat = u_encoder.u_core u_encoder.u_cbuf u_encoder.u_rate_match \
+                                u_encoder.u_write
+ifneq ($(PTD_CUT_$(DESIGN_NAME)),)
+export PTD_CUT                = $(PTD_CUT_$(DESIGN_NAME))
+export SYNTH_CANONICALIZE_TCL = $(PTD_ROOT)/syn/cut.tcl
+endif
+
+# =============================================================================
 # Floorplan
 # =============================================================================
 export CORE_UTILIZATION ?= 40

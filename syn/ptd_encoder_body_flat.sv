@@ -1,8 +1,10 @@
 // =============================================================================
-// ptd_encoder_flat.sv : flat-port wrapper of ptd_encoder for layout
+// ptd_encoder_body_flat.sv : ptd_encoder without its large stages, for layout
 // =============================================================================
 
-module ptd_encoder_flat
+// The sub-units of the other pieces are cut out in synthesis (PTD_CUT in
+// config.mk), and their connections become ports of this piece.
+module ptd_encoder_body_flat
   import ptd_pkg::*;
 (
     input logic clk,

@@ -1,8 +1,10 @@
 // =============================================================================
-// ptd_derm_flat.sv : flat-port wrapper of ptd_derm for layout
+// ptd_derm_body_flat.sv : ptd_derm without its large sub-units, for layout
 // =============================================================================
 
-module ptd_derm_flat
+// The sub-units of the other pieces are cut out in synthesis (PTD_CUT in
+// config.mk), and their connections become ports of this piece.
+module ptd_derm_body_flat
   import ptd_pkg::*;
 (
     input logic clk,

@@ -1,8 +1,10 @@
 // =============================================================================
-// ptd_dma_flat.sv : flat-port wrapper of ptd_dma for layout
+// ptd_dma_body_flat.sv : ptd_dma without its clients, for layout
 // =============================================================================
 
-module ptd_dma_flat
+// The sub-units of the other pieces are cut out in synthesis (PTD_CUT in
+// config.mk), and their connections become ports of this piece.
+module ptd_dma_body_flat
   import ptd_pkg::*;
 (
     input logic clk,
