@@ -71,4 +71,20 @@ foreach pattern $patterns {
   }
   delete -port {*}$drop
 }
+
+# =============================================================================
+# Feedthroughs
+# =============================================================================
+# A signal between a port of the unit and a cut sub-unit passes through the
+# piece without logic. It is wired straight to the sub-unit's own piece, so
+# both ports are dropped, the input only where nothing else loads it.
+opt_clean -purge $top
+splitnets -ports $top
+insbuf $top
+select -set through {*}"$top/i:* %co1:+\$_BUF_\[A\] $top/o:* %ci1:+\$_BUF_\[Y\] %i $top/t:\$_BUF_ %i"
+select -set through_out {*}"@through %co1 $top/o:* %i"
+select -set through_in {*}"@through %ci1 $top/i:* %i"
+select -set loaded_in {*}"@through_in %co1 @through_in %d @through %d %ci1 @through_in %i"
+delete -port @through_out @through_in @loaded_in %d
+opt_clean $top
 hierarchy -top $top
