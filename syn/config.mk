@@ -65,8 +65,8 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 
 # Units with several thousand ports need a die edge long enough for their pins
-PTD_WIDE_UNITS = ptd_dma_body_flat ptd_perm_net_flat ptd_siso_array_flat ptd_ext_store_flat \
-                 ptd_llr_store_flat
+PTD_WIDE_UNITS = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_siso_array_flat \
+                 ptd_ext_store_flat ptd_llr_store_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_WIDE_UNITS)),)
 export CORE_UTILIZATION = 15
 export PLACE_DENSITY    = 0.45
