@@ -1,0 +1,590 @@
+// =============================================================================
+// ptd_axi_mgr_chk.sv : burst and transfer rules of the AXI4 manager
+// =============================================================================
+
+module ptd_axi_mgr_chk
+  import ptd_tb_pkg::*;
+#(
+    parameter int unsigned ID_W        = 4,
+    parameter int unsigned ADDR_W      = 48,
+    parameter int unsigned DATA_W      = 256,
+    parameter bit          ENCODER_EN  = 1'b1,
+    parameter bit          HARQ_EN     = 1'b1,
+    parameter bit          TABLE_EN    = 1'b1,
+    parameter bit          SOFT_OUT_EN = 1'b1
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                awvalid,
+    input logic                awready,
+    input logic [    ID_W-1:0] awid,
+    input logic [  ADDR_W-1:0] awaddr,
+    input logic [         7:0] awlen,
+    input logic                wvalid,
+    input logic                wready,
+    input logic [DATA_W/8-1:0] wstrb,
+    input logic                bvalid,
+    input logic                bready,
+    input logic [    ID_W-1:0] bid,
+    input logic [         1:0] bresp,
+    input logic                arvalid,
+    input logic                arready,
+    input logic [    ID_W-1:0] arid,
+    input logic [  ADDR_W-1:0] araddr,
+    input logic [         7:0] arlen,
+    input logic                rvalid,
+    input logic                rready,
+    input logic [    ID_W-1:0] rid,
+    input logic [  DATA_W-1:0] rdata,
+    input logic [         1:0] rresp,
+    input logic                rlast
+);
+
+  localparam int unsigned IDS = 1 << ID_W;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned MAX_BEATS = 32;
+  localparam longint unsigned PAGE_BYTES = 4096;
+  localparam int unsigned RD = 0;
+  localparam int unsigned WR = 1;
+  localparam int unsigned DESC_BEATS = DESC_BYTES / STRB_W;
+  localparam int unsigned OPEN_WAIT = 2000;
+
+  typedef logic [STRB_W-1:0] strb_t;
+
+  // Buffer named by a received descriptor
+  typedef struct packed {
+    logic [63:0] start;
+    logic [31:0] bytes;
+  } buffer_t;
+
+  // Issued burst awaiting its response
+  typedef struct packed {
+    logic [31:0] serial;
+    logic [8:0]  beats;
+    logic [63:0] addr;
+  } issued_t;
+
+  // Accepted write address awaiting its data
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [63:0]     addr;
+    logic [8:0]      beats;
+    logic [63:0]     start;
+    logic [63:0]     stop;
+    logic            known;
+  } wburst_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  buffer_t                            pending       [  2] [IDS] [$];
+  buffer_t                            candidates    [  2] [IDS] [$];
+  issued_t                            issued        [  2] [IDS] [$];
+  wburst_t                            aw_queue      [  $];
+  strb_t                              w_queue       [  $];
+  int unsigned                        w_beat;
+
+  // Transfer in progress per direction and ID
+  bit                                 open          [  2] [IDS];
+  bit                                 may_close     [  2] [IDS];
+  longint unsigned                    xfer_start    [  2] [IDS];
+  longint unsigned                    xfer_stop     [  2] [IDS];
+  longint unsigned                    next_addr     [  2] [IDS];
+  int unsigned                        serial        [  2] [IDS];
+  bit                                 xfer_failed   [  2] [IDS];
+  longint unsigned                    failed_at     [  2] [IDS];
+
+  // Write transfer that failed before its last burst was issued
+  bit                                 wr_hold       [IDS];
+  int unsigned                        wr_hold_serial[IDS];
+
+  // Cycle in which the current request valid was first seen
+  longint unsigned                    ar_since;
+  longint unsigned                    aw_since;
+  bit                                 ar_waiting;
+  bit                                 aw_waiting;
+
+  // Descriptor assembly from R beats of the fetch ID
+  bit                                 desc_ok;
+  logic            [8*DESC_BYTES-1:0] desc_bits;
+  int unsigned                        rd_beat       [IDS];
+
+  int unsigned                        transfers     [  2];
+  bit                                 trace;
+  int unsigned                        descriptors;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic longint unsigned beat_of(input longint unsigned addr);
+    return addr & ~longint'(STRB_W - 1);
+  endfunction
+
+  function automatic longint unsigned beat_end(input longint unsigned stop);
+    return (stop + STRB_W - 1) & ~longint'(STRB_W - 1);
+  endfunction
+
+  function automatic string dir_name(input int unsigned dir);
+    return dir == RD ? "AR" : "AW";
+  endfunction
+
+  // Client IDs of the build
+  function automatic bit id_legal(input int unsigned dir, input int unsigned id);
+    if (dir == RD) begin
+      case (id)
+        RID_DESC, RID_INPUT: return 1'b1;
+        RID_HARQ:            return HARQ_EN;
+        RID_TABLE:           return TABLE_EN;
+        RID_ENC:             return ENCODER_EN;
+        default:             return 1'b0;
+      endcase
+    end
+    case (id)
+      WID_HARQ:          return HARQ_EN;
+      WID_HARD, WID_CPL: return 1'b1;
+      WID_SOFT:          return SOFT_OUT_EN;
+      WID_ENC:           return ENCODER_EN;
+      default:           return 1'b0;
+    endcase
+  endfunction
+
+  // Data transfers carry a buffer of a descriptor; fetches and records do not
+  function automatic bit is_data(input int unsigned dir, input int unsigned id);
+    return !(dir == RD && id == RID_DESC) && !(dir == WR && id == WID_CPL);
+  endfunction
+
+  function automatic void add_buffer(input int unsigned dir, input int unsigned id,
+                                     input logic [63:0] start, input longint unsigned bytes);
+    if (bytes == 0) return;
+    pending[dir][id].push_back('{start, 32'(bytes)});
+  endfunction
+
+  // Buffers that the job of a received descriptor can move
+  function automatic void add_descriptor(input logic [8*DESC_BYTES-1:0] bits);
+    logic            [ 3:0] op = bits[8*'h04+:4];
+    longint unsigned        k = longint'(bits[8*'h04+8+:13]);
+    longint unsigned        m = longint'(bits[8*'h04+28+:2]);
+    logic                   table_mode = bits[8*'h04+31];
+    logic            [ 1:0] harq_mode = bits[8*'h08+8+:2];
+    logic                   soft_out = bits[8*'h08+12];
+    longint unsigned        e = longint'(bits[8*'h10+:16]);
+    logic            [63:0] in_addr = bits[8*'h20+:64];
+    logic            [63:0] harq_addr = bits[8*'h28+:64];
+    logic            [63:0] table_addr = bits[8*'h30+:64];
+    logic            [63:0] out_addr = bits[8*'h38+:64];
+    logic            [63:0] soft_addr = bits[8*'h40+:64];
+    descriptors++;
+    if (trace) begin
+      note($sformatf(
+           "descriptor op %0d: in %012h, HARQ %012h, table %012h, out %012h, soft %012h",
+           op,
+           in_addr,
+           harq_addr,
+           table_addr,
+           out_addr,
+           soft_addr
+           ));
+    end
+    if (table_mode) add_buffer(RD, RID_TABLE, table_addr, 2 * k);
+    if (op == 4'(OP_DECODE)) begin
+      add_buffer(RD, RID_INPUT, in_addr, e);
+      if (harq_mode == 2'd2) add_buffer(RD, RID_HARQ, harq_addr, 3 * k + 4 * m);
+      if (harq_mode == 2'd1 || harq_mode == 2'd2) begin
+        add_buffer(WR, WID_HARQ, harq_addr, 3 * k + 4 * m);
+      end
+      add_buffer(WR, WID_HARD, out_addr, (k + 7) / 8);
+      if (soft_out) add_buffer(WR, WID_SOFT, soft_addr, k);
+    end else if (op == 4'(OP_ENCODE)) begin
+      add_buffer(RD, RID_ENC, in_addr, (k + 7) / 8);
+      add_buffer(WR, WID_ENC, out_addr, (e + 7) / 8);
+    end
+  endfunction
+
+  // Buffers of received descriptors that start in the beat of a first
+  // burst. Jobs can share a buffer start with different lengths, so every
+  // one stays a candidate until the bursts tell them apart.
+  function automatic void find_candidates(input int unsigned dir, input int unsigned id,
+                                          input longint unsigned addr);
+    candidates[dir][id].delete();
+    foreach (pending[dir][id][n]) begin
+      if (beat_of(pending[dir][id][n].start) == beat_of(addr)) begin
+        candidates[dir][id].push_back(pending[dir][id][n]);
+      end
+    end
+  endfunction
+
+  // Beats of a burst from its first beat within a buffer, as long as the
+  // 32-beat limit, the 4 KiB boundary and the buffer end allow
+  function automatic longint unsigned beats_wanted(input longint unsigned first,
+                                                   input buffer_t buffer);
+    longint unsigned want = (beat_end(buffer.start + buffer.bytes) - first) / STRB_W;
+    longint unsigned page = (PAGE_BYTES - first % PAGE_BYTES) / STRB_W;
+    if (want > MAX_BEATS) want = MAX_BEATS;
+    if (page < want) want = page;
+    return want;
+  endfunction
+
+  function automatic int unsigned outstanding_of(input int unsigned dir, input int unsigned id,
+                                                 input int unsigned which);
+    int unsigned count = 0;
+    foreach (issued[dir][id][n]) if (issued[dir][id][n].serial == which) count++;
+    return count;
+  endfunction
+
+  function automatic void clear_all();
+    for (int d = 0; d < 2; d++) begin
+      for (int i = 0; i < IDS; i++) begin
+        issued[d][i].delete();
+        open[d][i]        = 1'b0;
+        may_close[d][i]   = 1'b0;
+        xfer_failed[d][i] = 1'b0;
+      end
+    end
+    for (int i = 0; i < IDS; i++) begin
+      wr_hold[i] = 1'b0;
+      rd_beat[i] = 0;
+    end
+    aw_queue.delete();
+    w_queue.delete();
+    w_beat     = 0;
+    ar_waiting = 1'b0;
+    aw_waiting = 1'b0;
+    desc_ok    = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Address channels
+  // ===========================================================================
+  // Checks one accepted burst against the transfer of its ID and returns the
+  // byte range of the buffer it belongs to (zero when unknown)
+  function automatic void take_burst(input int unsigned dir, input int unsigned id,
+                                     input longint unsigned addr, input int unsigned beats,
+                                     input longint unsigned since, output longint unsigned start,
+                                     output longint unsigned stop, output bit matched);
+    buffer_t buffer;
+    longint unsigned first = beat_of(addr);
+    bit single;
+    string name = $sformatf("%s id %0d burst at %012h, %0d beats", dir_name(dir), id, addr, beats);
+    start   = 0;
+    stop    = 0;
+    matched = 1'b0;
+    if (trace) note(name);
+
+    if (!id_legal(dir, id)) fail($sformatf("%s: no client of this build uses the ID", name));
+
+    // Descriptor reads cover whole descriptors
+    if (dir == RD && id == RID_DESC) begin
+      if (addr % DESC_BYTES != 0 || beats % DESC_BEATS != 0) begin
+        fail($sformatf("%s: descriptor read not on whole descriptors", name));
+      end
+    end
+
+    // Completion records are whole beats
+    if (dir == WR && id == WID_CPL && addr % STRB_W != 0) begin
+      fail($sformatf("%s: record write not on a record boundary", name));
+    end
+
+    if (!is_data(dir, id)) begin
+      issued[dir][id].push_back('{32'd0, 9'(beats), addr});
+      return;
+    end
+
+    // Bursts of one transfer follow each other without another transfer of
+    // the ID in between. An error ends the transfer, and only a burst already
+    // requested before the error response may still follow.
+    if (open[dir][id] && xfer_failed[dir][id]) begin
+      if (addr != next_addr[dir][id]) begin
+        open[dir][id] = 1'b0;
+      end else if (since > failed_at[dir][id]) begin
+        fail($sformatf(
+             "%s: burst of a transfer requested %0d cycles after its error response",
+             name,
+             since - failed_at[dir][id]
+             ));
+      end
+    end
+    if (open[dir][id] && may_close[dir][id] && addr != next_addr[dir][id]) open[dir][id] = 1'b0;
+    if (open[dir][id]) begin
+      if (addr != next_addr[dir][id]) begin
+        fail($sformatf(
+             "%s: transfer of buffer %012h to %012h stopped at %012h",
+             name,
+             xfer_start[dir][id],
+             xfer_stop[dir][id],
+             next_addr[dir][id]
+             ));
+      end
+      for (int n = candidates[dir][id].size() - 1; n >= 0; n--) begin
+        buffer = candidates[dir][id][n];
+        if (beat_end(buffer.start + buffer.bytes) <= first) candidates[dir][id].delete(n);
+      end
+    end else begin
+      find_candidates(dir, id, addr);
+      if (candidates[dir][id].size() == 0) begin
+        fail($sformatf("%s: starts no buffer of a received descriptor", name));
+      end
+      if (dir == WR && wr_hold[id]) begin
+        if (outstanding_of(WR, id, wr_hold_serial[id]) != 0) begin
+          fail($sformatf("%s: new transfer while bursts of the failed one await responses", name));
+        end
+        wr_hold[id] = 1'b0;
+      end
+      serial[dir][id]++;
+      open[dir][id] = 1'b1;
+      xfer_failed[dir][id] = 1'b0;
+      transfers[dir]++;
+    end
+    issued[dir][id].push_back('{serial[dir][id], 9'(beats), addr});
+
+    // Candidates that this burst length rules out
+    buffer              = candidates[dir][id][0];
+    xfer_start[dir][id] = buffer.start;
+    xfer_stop[dir][id]  = buffer.start + longint'(buffer.bytes);
+    for (int n = candidates[dir][id].size() - 1; n >= 0; n--) begin
+      if (beats_wanted(first, candidates[dir][id][n]) != longint'(beats))
+        candidates[dir][id].delete(n);
+    end
+    if (candidates[dir][id].size() == 0) begin
+      fail($sformatf(
+           "%s: %0d beats expected in buffer %012h to %012h",
+           name,
+           beats_wanted(
+               first, buffer
+           ),
+           xfer_start[dir][id],
+           xfer_stop[dir][id]
+           ));
+      candidates[dir][id].push_back(buffer);
+    end
+
+    // Transfer ends when every candidate ends here
+    next_addr[dir][id]  = first + longint'(beats) * STRB_W;
+    may_close[dir][id]  = 1'b0;
+    open[dir][id]       = 1'b0;
+    single              = 1'b1;
+    buffer              = candidates[dir][id][0];
+    xfer_start[dir][id] = buffer.start;
+    xfer_stop[dir][id]  = buffer.start + longint'(buffer.bytes);
+    foreach (candidates[dir][id][n]) begin
+      if (beat_end(
+              candidates[dir][id][n].start + candidates[dir][id][n].bytes
+          ) <= next_addr[dir][id]) begin
+        may_close[dir][id] = 1'b1;
+      end else begin
+        open[dir][id] = 1'b1;
+      end
+      if (candidates[dir][id][n] != buffer) single = 1'b0;
+    end
+
+    start   = xfer_start[dir][id];
+    stop    = xfer_stop[dir][id];
+    matched = single;
+  endfunction
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+  function automatic void take_response(input int unsigned dir, input int unsigned id,
+                                        input logic [1:0] resp, input bit last_beat);
+    issued_t head;
+    if (issued[dir][id].size() == 0) begin
+      fail($sformatf("%s response on id %0d with no burst outstanding", dir == RD ? "R" : "B", id));
+      return;
+    end
+    head = issued[dir][id][0];
+    if (trace && resp != RESP_OKAY) begin
+      note($sformatf(
+           "%s id %0d: %s on burst at %012h", dir == RD ? "R" : "B", id, resp_name(resp), head.addr
+           ));
+    end
+    if (resp != RESP_OKAY && head.serial == serial[dir][id] && !xfer_failed[dir][id]) begin
+      xfer_failed[dir][id] = 1'b1;
+      failed_at[dir][id]   = cycle;
+      if (dir == WR && open[dir][id]) begin
+        wr_hold[id]        = 1'b1;
+        wr_hold_serial[id] = serial[dir][id];
+      end
+    end
+    if (last_beat) void'(issued[dir][id].pop_front());
+  endfunction
+
+  // Gathers descriptors from the beats of fetch reads
+  function automatic void take_fetch_beat(input int unsigned beat, input logic [1:0] resp,
+                                          input logic [DATA_W-1:0] data);
+    issued_t head = issued[RD][RID_DESC][0];
+    int unsigned part = int'(((head.addr / STRB_W) + beat) % DESC_BEATS);
+    if (part == 0) desc_ok = 1'b1;
+    if (resp != RESP_OKAY) desc_ok = 1'b0;
+    desc_bits[DATA_W*part+:DATA_W] = data;
+    if (part == DESC_BEATS - 1 && desc_ok) add_descriptor(desc_bits);
+  endfunction
+
+  // ===========================================================================
+  // Write data
+  // ===========================================================================
+  function automatic strb_t expected_strobes(input wburst_t burst, input int unsigned beat);
+    longint unsigned addr = beat_of(burst.addr) + longint'(beat) * STRB_W;
+    strb_t           want = '0;
+    for (int b = 0; b < STRB_W; b++) begin
+      want[b] = (addr + b >= burst.start) && (addr + b < burst.stop);
+    end
+    return want;
+  endfunction
+
+  // One run of strobes, reaching the beat edges that the burst continues past
+  function automatic bit strobes_shaped(input strb_t strb, input int unsigned beat,
+                                        input int unsigned beats);
+    int low = -1;
+    int high = -1;
+    for (int b = 0; b < STRB_W; b++) begin
+      if (strb[b]) begin
+        if (low < 0) low = b;
+        else if (high != b - 1) return 1'b0;
+        high = b;
+      end
+    end
+    if (low < 0) return 1'b0;
+    if (beat + 1 < beats && high != STRB_W - 1) return 1'b0;
+    if (beat > 0 && low != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void take_write_beats();
+    while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+      wburst_t burst = aw_queue[0];
+      strb_t   strb = w_queue.pop_front();
+      strb_t   want;
+      if (burst.id == ID_W'(WID_CPL)) begin
+        if (strb != '1) begin
+          fail($sformatf("W id %0d beat %0d: record strobes %08h", burst.id, w_beat, strb));
+        end
+      end else if (!burst.known) begin
+        if (!strobes_shaped(strb, w_beat, burst.beats)) begin
+          fail($sformatf(
+               "W id %0d beat %0d of burst at %012h: strobes %08h",
+               burst.id,
+               w_beat,
+               burst.addr,
+               strb
+               ));
+        end
+      end else begin
+        want = expected_strobes(burst, w_beat);
+        if (strb != want) begin
+          fail($sformatf(
+               "W id %0d beat %0d of burst at %012h: strobes %08h, buffer %012h to %012h needs %08h",
+               burst.id,
+               w_beat,
+               burst.addr,
+               strb,
+               burst.start,
+               burst.stop,
+               want
+               ));
+        end
+      end
+      w_beat++;
+      if (w_beat == burst.beats) begin
+        void'(aw_queue.pop_front());
+        w_beat = 0;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+  initial begin
+    for (int d = 0; d < 2; d++) begin
+      transfers[d] = 0;
+      for (int i = 0; i < IDS; i++) serial[d][i] = 0;
+    end
+    descriptors = 0;
+    trace       = $test$plusargs("axi_trace");
+    clear_all();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        clear_all();
+        continue;
+      end
+
+      // Request valid start, for the error reaction check
+      if (arvalid && !ar_waiting) ar_since = cycle;
+      if (awvalid && !aw_waiting) aw_since = cycle;
+      ar_waiting = arvalid && !arready;
+      aw_waiting = awvalid && !awready;
+
+      // Responses first, so an error seen in this cycle rules this request
+      if (rvalid && rready) begin
+        if (int'(rid) == RID_DESC && issued[RD][RID_DESC].size() != 0) begin
+          take_fetch_beat(rd_beat[rid], rresp, rdata);
+        end
+        take_response(RD, int'(rid), rresp, rlast);
+        rd_beat[rid] = rlast ? 0 : rd_beat[rid] + 1;
+      end
+      if (bvalid && bready) take_response(WR, int'(bid), bresp, 1'b1);
+
+      if (arvalid && arready) begin
+        longint unsigned start;
+        longint unsigned stop;
+        bit              matched;
+        take_burst(RD, int'(arid), longint'(araddr), int'(arlen) + 1, ar_since, start, stop,
+                   matched);
+      end
+
+      if (awvalid && awready) begin
+        longint unsigned start;
+        longint unsigned stop;
+        bit              matched;
+        take_burst(WR, int'(awid), longint'(awaddr), int'(awlen) + 1, aw_since, start, stop,
+                   matched);
+        aw_queue.push_back('{awid, 64'(awaddr), 9'(awlen) + 9'd1, start, stop, matched});
+      end
+
+      if (wvalid && wready) w_queue.push_back(wstrb);
+      take_write_beats();
+    end
+  end
+
+  // ===========================================================================
+  // End of run
+  // ===========================================================================
+  // Names a data transfer that stopped short without an error
+  function automatic string open_transfer();
+    string channel;
+    for (int d = 0; d < 2; d++) begin
+      channel = dir_name(d);
+      for (int i = 0; i < IDS; i++) begin
+        if (open[d][i] && !xfer_failed[d][i] && !may_close[d][i]) begin
+          return $sformatf(
+              "%s id %0d: transfer of buffer %012h to %012h stopped at %012h",
+              channel,
+              i,
+              xfer_start[d][i],
+              xfer_stop[d][i],
+              next_addr[d][i]
+          );
+        end
+      end
+    end
+    return "";
+  endfunction
+
+  // Waits a while for unfinished transfers, then reports the first one left
+  task automatic finish_check();
+    int unsigned waited = 0;
+    while (open_transfer() != "" && waited < OPEN_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (open_transfer() != "") fail(open_transfer());
+    note($sformatf(
+         "AXI transfers checked: %0d read, %0d write, from %0d descriptors",
+         transfers[RD],
+         transfers[WR],
+         descriptors
+         ));
+  endtask
+
+endmodule
