@@ -97,6 +97,9 @@ module ptd_axi_mem_bfm
   int unsigned                                 gap_pct;
   bit                                          reorder;
   bit                                          interleave;
+  bit                                          interleave_asked;
+  int unsigned                                 stall_permille;
+  int unsigned                                 stall_max;
 
   int unsigned                                 err_rd_nth;
   int unsigned                                 err_wr_nth;
@@ -107,13 +110,13 @@ module ptd_axi_mem_bfm
   // ===========================================================================
   // Statistics, visible to the tests
   // ===========================================================================
-  int unsigned                                 rd_bursts      [IDS];
-  int unsigned                                 rd_beats       [IDS];
-  int unsigned                                 wr_bursts      [IDS];
-  int unsigned                                 wr_beats       [IDS];
-  int unsigned                                 b_count        [IDS];
-  longint unsigned                             last_b_cycle   [IDS];
-  logic            [                      1:0] last_b_resp    [IDS];
+  int unsigned                                 rd_bursts        [IDS];
+  int unsigned                                 rd_beats         [IDS];
+  int unsigned                                 wr_bursts        [IDS];
+  int unsigned                                 wr_beats         [IDS];
+  int unsigned                                 b_count          [IDS];
+  longint unsigned                             last_b_cycle     [IDS];
+  logic            [                      1:0] last_b_resp      [IDS];
   int unsigned                                 rd_outstanding;
   int unsigned                                 wr_outstanding;
   int unsigned                                 rd_peak;
@@ -122,29 +125,39 @@ module ptd_axi_mem_bfm
   int unsigned                                 w_beat_total;
   int unsigned                                 w_burst_beat;
   bit                                          log_ar;
-  ar_log_t                                     ar_log         [  $];
-  b_log_t                                      b_log          [IDS] [$];
+  ar_log_t                                     ar_log           [  $];
+  b_log_t                                      b_log            [IDS] [$];
 
   // ===========================================================================
   // Channel state
   // ===========================================================================
-  burst_t                                      rd_queue       [IDS] [$];
-  burst_t                                      b_queue        [IDS] [$];
-  burst_t                                      aw_queue       [  $];
-  wbeat_t                                      w_queue        [  $];
+  burst_t                                      rd_queue         [IDS] [$];
+  burst_t                                      b_queue          [IDS] [$];
+  burst_t                                      aw_queue         [  $];
+  wbeat_t                                      w_queue          [  $];
   int unsigned                                 aw_beats_taken;
   bit                                          aw_any_error;
   logic            [                      1:0] aw_error_resp;
 
   bit                                          r_active;
   int unsigned                                 r_id;
-  int unsigned                                 rd_sent        [IDS];
-  int unsigned                                 rd_seen        [IDS];
-  int unsigned                                 wr_seen        [IDS];
-  int unsigned                                 wr_forced      [IDS];
-  int unsigned                                 rd_forced      [IDS];
+  int unsigned                                 rd_sent          [IDS];
+  int unsigned                                 rd_seen          [IDS];
+  int unsigned                                 wr_seen          [IDS];
+  int unsigned                                 wr_forced        [IDS];
+  int unsigned                                 rd_forced        [IDS];
   int unsigned                                 interleaved;
   int unsigned                                 order_counter;
+  int unsigned                                 rd_overtakes;
+  int unsigned                                 wr_overtakes;
+  int unsigned                                 stalls;
+
+  // Remaining cycles of a long stall, per channel
+  int unsigned                                 ar_stall;
+  int unsigned                                 aw_stall;
+  int unsigned                                 w_stall;
+  int unsigned                                 r_stall;
+  int unsigned                                 b_stall;
 
   // Previous-cycle copies for the stability checks
   logic                                        aw_hold;
@@ -222,6 +235,36 @@ module ptd_axi_mem_bfm
     aw_hold        = 1'b0;
     w_hold         = 1'b0;
     ar_hold        = 1'b0;
+    ar_stall       = 0;
+    aw_stall       = 0;
+    w_stall        = 0;
+    r_stall        = 0;
+    b_stall        = 0;
+  endfunction
+
+  // Ready or response in this cycle: the per-cycle chance, and now and then a
+  // long stall, so queues behind the port fill up
+  function automatic bit channel_go(inout int unsigned stall, input int unsigned pct);
+    if (stall != 0) begin
+      stall--;
+      return 1'b0;
+    end
+    if (stall_permille != 0 && $urandom_range(999, 0) < stall_permille) begin
+      stall = $urandom_range(stall_max, 1);
+      stalls++;
+      return 1'b0;
+    end
+    return $urandom_range(99, 0) < pct;
+  endfunction
+
+  function automatic void report();
+    note($sformatf(
+         "AXI memory: %0d reads and %0d writes answered ahead of older bursts, %0d interleaved read bursts, %0d long stalls",
+         rd_overtakes,
+         wr_overtakes,
+         interleaved,
+         stalls
+         ));
   endfunction
 
   // Names a requested fault that never happened, so the run cannot pass
@@ -235,7 +278,7 @@ module ptd_axi_mem_bfm
     end
     if (err_rd_nth != 0 && reads == 0) return "the injected read error never happened";
     if (err_wr_nth != 0 && writes == 0) return "the injected write error never happened";
-    if (interleave && interleaved == 0) return "read data was never interleaved";
+    if (interleave_asked && interleaved == 0) return "read data was never interleaved";
     return "";
   endfunction
 
@@ -247,28 +290,35 @@ module ptd_axi_mem_bfm
   // Settings
   // ===========================================================================
   string resp_arg;
+  int    interleave_value;
 
   initial begin
-    rd_latency_min = 20;
-    rd_latency_max = 60;
-    wr_latency_min = 20;
-    wr_latency_max = 60;
-    ready_pct      = 75;
-    gap_pct        = 10;
-    reorder        = 1'b1;
-    interleave     = 1'b0;
-    err_rd_nth     = 0;
-    err_wr_nth     = 0;
-    err_rd_id      = -1;
-    err_wr_id      = -1;
-    err_count_resp = RESP_SLVERR;
-    log_ar         = 1'b0;
-    order_counter  = 0;
-    interleaved    = 0;
-    rd_peak        = 0;
-    wr_peak        = 0;
-    rd_beat_total  = 0;
-    w_beat_total   = 0;
+    rd_latency_min   = 20;
+    rd_latency_max   = 60;
+    wr_latency_min   = 20;
+    wr_latency_max   = 60;
+    ready_pct        = 75;
+    gap_pct          = 10;
+    reorder          = 1'b1;
+    interleave       = 1'b1;
+    interleave_asked = 1'b0;
+    stall_permille   = 5;
+    stall_max        = 64;
+    rd_overtakes     = 0;
+    wr_overtakes     = 0;
+    stalls           = 0;
+    err_rd_nth       = 0;
+    err_wr_nth       = 0;
+    err_rd_id        = -1;
+    err_wr_id        = -1;
+    err_count_resp   = RESP_SLVERR;
+    log_ar           = 1'b0;
+    order_counter    = 0;
+    interleaved      = 0;
+    rd_peak          = 0;
+    wr_peak          = 0;
+    rd_beat_total    = 0;
+    w_beat_total     = 0;
     for (int i = 0; i < IDS; i++) begin
       rd_bursts[i]    = 0;
       rd_beats[i]     = 0;
@@ -278,11 +328,11 @@ module ptd_axi_mem_bfm
       last_b_cycle[i] = 0;
       last_b_resp[i]  = RESP_OKAY;
       b_log[i].delete();
-      rd_seen[i]      = 0;
-      wr_seen[i]      = 0;
-      rd_sent[i]      = 0;
-      wr_forced[i]    = 0;
-      rd_forced[i]    = 0;
+      rd_seen[i]   = 0;
+      wr_seen[i]   = 0;
+      rd_sent[i]   = 0;
+      wr_forced[i] = 0;
+      rd_forced[i] = 0;
     end
     drop_all();
 
@@ -293,7 +343,20 @@ module ptd_axi_mem_bfm
     void'($value$plusargs("axi_ready_pct=%d", ready_pct));
     void'($value$plusargs("axi_gap_pct=%d", gap_pct));
     if ($test$plusargs("axi_reorder=0")) reorder = 1'b0;
-    if ($test$plusargs("axi_interleave")) interleave = 1'b1;
+    if ($value$plusargs("axi_interleave=%d", interleave_value)) begin
+      interleave       = interleave_value != 0;
+      interleave_asked = interleave;
+    end else if ($test$plusargs("axi_interleave")) begin
+      interleave_asked = 1'b1;
+    end else if (!reorder) begin
+      interleave = 1'b0;
+    end
+
+    // An ideal memory (every ready high, no gaps) has no long stalls either
+    if (ready_pct >= 100 && gap_pct == 0) stall_permille = 0;
+    void'($value$plusargs("axi_stall_permille=%d", stall_permille));
+    void'($value$plusargs("axi_stall_max=%d", stall_max));
+    if (stall_max == 0) stall_permille = 0;
     void'($value$plusargs("axi_err_rd_nth=%d", err_rd_nth));
     void'($value$plusargs("axi_err_wr_nth=%d", err_wr_nth));
     void'($value$plusargs("axi_err_rd_id=%d", err_rd_id));
@@ -326,6 +389,15 @@ module ptd_axi_mem_bfm
     end
     if (pick_list.size() == 0) return 1'b0;
     if (reorder) id = pick_list[$urandom_range(pick_list.size()-1, 0)];
+    if (rd_sent[id] == 0) begin
+      for (int i = 0; i < IDS; i++) begin
+        if (i != int'(id) && rd_queue[i].size() != 0 && rd_sent[i] == 0 &&
+            rd_queue[i][0].order < rd_queue[id][0].order) begin
+          rd_overtakes++;
+          break;
+        end
+      end
+    end
     return 1'b1;
   endfunction
 
@@ -410,7 +482,7 @@ module ptd_axi_mem_bfm
       // Next beat
       if (!rvalid || rready) begin
         int unsigned id;
-        if ($urandom_range(99, 0) < gap_pct) begin
+        if (!channel_go(r_stall, 100 - gap_pct)) begin
           rvalid <= 1'b0;
           rlast  <= 1'b0;
         end else if (r_active) begin
@@ -426,7 +498,7 @@ module ptd_axi_mem_bfm
         end
       end
 
-      arready <= ($urandom_range(99, 0) < ready_pct);
+      arready <= channel_go(ar_stall, ready_pct);
     end
   end
 
@@ -449,6 +521,13 @@ module ptd_axi_mem_bfm
     end
     if (pick_list.size() == 0) return 1'b0;
     if (reorder) id = pick_list[$urandom_range(pick_list.size()-1, 0)];
+    for (int i = 0; i < IDS; i++) begin
+      if (i != int'(id) && b_queue[i].size() != 0 && b_queue[i][0].order < b_queue[id][0].order)
+      begin
+        wr_overtakes++;
+        break;
+      end
+    end
     return 1'b1;
   endfunction
 
@@ -576,7 +655,7 @@ module ptd_axi_mem_bfm
       // Next response
       if (!bvalid || bready) begin
         int unsigned id;
-        if ($urandom_range(99, 0) >= gap_pct && choose_response(id)) begin
+        if (channel_go(b_stall, 100 - gap_pct) && choose_response(id)) begin
           bvalid <= 1'b1;
           bid    <= ID_W'(id);
           bresp  <= b_queue[id][0].forced;
@@ -585,8 +664,8 @@ module ptd_axi_mem_bfm
         end
       end
 
-      awready <= ($urandom_range(99, 0) < ready_pct);
-      wready  <= ($urandom_range(99, 0) < ready_pct);
+      awready <= channel_go(aw_stall, ready_pct);
+      wready  <= channel_go(w_stall, ready_pct);
     end
   end
 
