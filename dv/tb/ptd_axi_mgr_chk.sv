@@ -231,6 +231,20 @@ module ptd_axi_mgr_chk
     return count;
   endfunction
 
+  function automatic bit harq_written(input longint unsigned low, input longint unsigned high);
+    longint unsigned first;
+    foreach (issued[WR][WID_HARQ][n]) begin
+      first = beat_of(issued[WR][WID_HARQ][n].addr);
+      if (first < high && low < first + longint'(issued[WR][WID_HARQ][n].beats) * STRB_W) begin
+        return 1'b1;
+      end
+    end
+    if (open[WR][WID_HARQ] && !xfer_failed[WR][WID_HARQ] && !may_close[WR][WID_HARQ]) begin
+      if (next_addr[WR][WID_HARQ] < high && low < beat_end(xfer_stop[WR][WID_HARQ])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void clear_all();
     for (int d = 0; d < 2; d++) begin
       for (int i = 0; i < IDS; i++) begin
@@ -271,6 +285,12 @@ module ptd_axi_mgr_chk
     if (trace) note(name);
 
     if (!id_legal(dir, id)) fail($sformatf("%s: no client of this build uses the ID", name));
+
+    // A HARQ read waits for the last write response of every write-back to
+    // the same bytes
+    if (dir == RD && id == RID_HARQ && harq_written(first, first + longint'(beats) * STRB_W)) begin
+      fail($sformatf("%s: HARQ write-back to these bytes not finished", name));
+    end
 
     // Descriptor reads cover whole descriptors
     if (dir == RD && id == RID_DESC) begin
