@@ -402,11 +402,8 @@ module ptd_tb_top
 
     u_axi_chk.finish_check();
     if (u_mem.unused_faults() != "") fail(u_mem.unused_faults());
-<<<<<<< HEAD
     u_irq_check.finish();
-=======
     u_mem.report();
->>>>>>> s15-vaxi
     $display("PASS %s", test_name);
     $finish;
   end
