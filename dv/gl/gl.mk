@@ -52,10 +52,11 @@ $(GL_BUILD)/gl_netlist.v: $(GL_NETLIST) $(GL_BUILD)/netlist_path $(GL_BUILD)/gl_
 	$(PYTHON) -B $(GL_DIR)/gl_inline.py $(GL_BUILD)/gl_cells.v $(GL_NETLIST) $@
 
 # The inlined netlist is proven equal to the original on a set of modules
-# that uses every cell type
+# that uses every cell function
 test-gl-inline: $(GL_BUILD)/gl_netlist.v $(GL_DIR)/gl_inline_check.py
 	mkdir -p $(GL_BUILD)/inline
-	YOSYS=$(YOSYS) $(PYTHON) -B $(GL_DIR)/gl_inline_check.py $(GL_NETLIST) $< $(GL_BUILD)/inline \
+	YOSYS=$(YOSYS) $(PYTHON) -B $(GL_DIR)/gl_inline_check.py $(GL_BUILD)/gl_cells.v $(GL_NETLIST) $< \
+	  $(GL_BUILD)/inline \
 	  "$(wildcard syn/models/*.v)" $(GL_LIBERTY) | tee $(GL_BUILD)/inline/check.log
 	grep -q '^PASS gl_inline' $(GL_BUILD)/inline/check.log
 

@@ -2,11 +2,11 @@
 # =============================================================================
 # gl_inline_check.py : inlined netlist against the original, by module
 # =============================================================================
-"""Usage: gl_inline_check.py ORIGINAL INLINED OUTDIR RAM_MODELS LIBERTY...
+"""Usage: gl_inline_check.py MODELS ORIGINAL INLINED OUTDIR RAM_MODELS LIBERTY...
 
-Modules are chosen until every cell type of the netlist is covered. Child
-instances are cut to ports on both sides, and the cells take their Liberty
-functions.
+Modules are chosen until every cell function of the netlist is covered
+(drive strengths of one function share a model body). Child instances are
+cut to ports on both sides, and the cells take their Liberty functions.
 """
 
 import os
@@ -59,22 +59,29 @@ def renamed(text, name):
 
 
 def main():
-    if len(sys.argv) < 6:
-        sys.exit("usage: gl_inline_check.py ORIGINAL INLINED OUTDIR RAM_MODELS LIBERTY...")
-    original_path, inlined_path, outdir, ram_models = sys.argv[1:5]
-    liberty = sys.argv[5:]
+    if len(sys.argv) < 7:
+        sys.exit("usage: gl_inline_check.py MODELS ORIGINAL INLINED OUTDIR RAM_MODELS LIBERTY...")
+    models_path, original_path, inlined_path, outdir, ram_models = sys.argv[1:6]
+    liberty = sys.argv[6:]
+    with open(models_path) as handle:
+        bodies = re.findall(r"^module (\w+) (.*?)^endmodule", handle.read(), re.M | re.S)
+    function = {name: body for name, body in bodies}
     original = modules(original_path)
     inlined = modules(inlined_path)
     if set(original) != set(inlined):
         sys.exit("FAIL gl_inline: module lists differ")
 
-    # Cover every cell type, largest type count first
-    types = {name: cell_types(text) for name, text in original.items()}
+    # Cover every cell function, most new functions per cell first
+    types = {
+        name: {function.get(cell, cell) for cell in cell_types(text)}
+        for name, text in original.items()
+    }
+    cells = {name: sum(map(bool, map(CELL.match, text.splitlines()))) for name, text in original.items()}
     wanted = set().union(*types.values())
     chosen = []
     covered = set()
     while covered != wanted:
-        best = max(types, key=lambda name: (len(types[name] - covered), -len(original[name])))
+        best = max(types, key=lambda name: len(types[name] - covered) / max(cells[name], 1))
         chosen.append(best)
         covered |= types[best]
 
@@ -114,12 +121,12 @@ def main():
             proven = "Equivalence successfully proven!" in log.read()
         verdict = "PASS" if result.returncode == 0 and proven else "FAIL"
         failures += verdict == "FAIL"
-        print(f"{verdict} gl_inline module {name} ({len(types[name])} cell types)", flush=True)
+        print(f"{verdict} gl_inline module {name} ({cells[name]} cells, {len(types[name])} functions)", flush=True)
 
     if failures:
         print(f"FAIL gl_inline: {failures} of {len(chosen)} modules")
         sys.exit(1)
-    print(f"PASS gl_inline: {len(chosen)} modules cover all {len(wanted)} cell types")
+    print(f"PASS gl_inline: {len(chosen)} modules cover all {len(wanted)} cell functions")
 
 
 if __name__ == "__main__":
