@@ -150,10 +150,32 @@ module ptd_gl_reset_tb;
     irq
   };
 
+  function automatic string control_name(int index);
+    case (index)
+      10:      return "s_axil_awready";
+      9:       return "s_axil_wready";
+      8:       return "s_axil_bvalid";
+      7:       return "s_axil_arready";
+      6:       return "s_axil_rvalid";
+      5:       return "m_axi_awvalid";
+      4:       return "m_axi_wvalid";
+      3:       return "m_axi_bready";
+      2:       return "m_axi_arvalid";
+      1:       return "m_axi_rready";
+      default: return "irq";
+    endcase
+  endfunction
+
+  // Each output is reported the first time it is unknown, and the check
+  // goes on to the last cycle so that every such output is listed
+  logic [10:0] unknown_seen = '0;
+
   task automatic check_known(input string when);
-    if ($isunknown(control)) begin
-      $display("FAIL gl_reset: control outputs %b unknown %s", control, when);
-      $finish;
+    for (int index = 0; index < 11; index++) begin
+      if (control[index] !== 1'b0 && control[index] !== 1'b1 && !unknown_seen[index]) begin
+        unknown_seen[index] = 1'b1;
+        $display("FAIL gl_reset: %s unknown %s", control_name(index), when);
+      end
     end
   endtask
 
@@ -199,7 +221,11 @@ module ptd_gl_reset_tb;
     for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk) check_known($sformatf("in cycle %0d after reset", cycle));
     end
-    $display("PASS gl_reset");
+    if (unknown_seen == '0) begin
+      $display("PASS gl_reset");
+    end else begin
+      $display("FAIL gl_reset: %0d control outputs unknown", $countones(unknown_seen));
+    end
     $finish;
   end
 
