@@ -25,9 +25,9 @@ gl-inputs:
 # the build too large for the machine.
 GL_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 
-$(GL_BUILD)/gl_cells.v: $(GL_DIR)/gen_gl_cells.py | gl-inputs
+$(GL_BUILD)/gl_cells.v: $(GL_DIR)/gen_gl_cells.py $(GL_LIBERTY) | gl-inputs
 	mkdir -p $(@D)
-	$(PYTHON) -B $< $@ $(GL_LIBERTY)
+	$(PYTHON) -B $(GL_DIR)/gen_gl_cells.py $@ $(GL_LIBERTY)
 
 # Every generated model is compared with the vendor model before use
 test-gl-cells: $(GL_BUILD)/gl_cells.v $(GL_DIR)/gl_cells_check.py
@@ -79,7 +79,8 @@ $(GL_BUILD)/cases/k40_m1/info.txt: $(CASE_DIR)/k40_m1.json $(MODEL_SRC)
 test-gl-top: test-gl-cells test-gl-inline $(GL_BUILD)/tb_gl/Vptd_tb_top $(GL_BUILD)/cases/k40_m1/info.txt
 	$(TB_DIR)/run_top.sh $(GL_DIR)/gl_tests.txt $(GL_BUILD)
 
-# Icarus starts every register at X
+# Icarus starts every register at X. Compiling the full netlist with the
+# vendor models takes about 14 GB for 4 minutes, the run about 5 GB.
 test-gl-reset: gl-inputs
 	mkdir -p $(GL_BUILD)
 	$(IVERILOG) -g2012 -o $(GL_BUILD)/reset.vvp -s ptd_gl_reset_tb $(GL_NETLIST) $(GL_CELLS) \
