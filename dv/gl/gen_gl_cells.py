@@ -56,7 +56,7 @@ def attribute(body, name):
 def verilog_expression(function):
     """Translate a Liberty Boolean function into a Verilog expression."""
     expression = function.replace("+", "|").replace("*", "&").replace("!", "~")
-    # A postfix quote negates the preceding name or parenthesis
+    # A postfix quote negates the preceding name
     expression = re.sub(r"(\w+)'", r"(~\1)", expression)
     if "'" in expression:
         raise ValueError(f"unsupported Liberty function {function}")
