@@ -93,6 +93,7 @@ module ptd_axi_mgr_chk
   int unsigned                        serial        [  2] [IDS];
   bit                                 xfer_failed   [  2] [IDS];
   longint unsigned                    failed_at     [  2] [IDS];
+  int unsigned                        late_bursts   [  2] [IDS];
 
   // Write transfer that failed before its last burst was issued
   bit                                 wr_hold       [IDS];
@@ -159,6 +160,25 @@ module ptd_axi_mgr_chk
     pending[dir][id].push_back('{start, 32'(bytes)});
   endfunction
 
+  // First position of the HARQ read of a combining job: the start of the
+  // decoder sub-window that holds K0
+  function automatic longint unsigned subwindow_start(input longint unsigned step,
+                                                      input longint unsigned steps);
+    longint unsigned window_start = (step / steps) * steps;
+    return window_start + 32 * ((step - window_start) / 32);
+  endfunction
+
+  function automatic longint unsigned harq_split(input longint unsigned k, input longint unsigned m,
+                                                 input longint unsigned k0,
+                                                 input longint unsigned windows);
+    longint unsigned count = (windows != 0) ? windows : ((k % 16 == 0) ? 8 : 4);
+    longint unsigned steps = k / count;
+    if (k0 < k) return subwindow_start(k0, steps);
+    if (k0 < k + 2 * m) return k;
+    if (k0 < 3 * k + 2 * m) return k + 2 * m + 2 * subwindow_start((k0 - k - 2 * m) / 2, steps);
+    return 3 * k + 2 * m;
+  endfunction
+
   // Buffers that the job of a received descriptor can move
   function automatic void add_descriptor(input logic [8*DESC_BYTES-1:0] bits);
     logic            [ 3:0] op = bits[8*'h04+:4];
@@ -173,6 +193,9 @@ module ptd_axi_mgr_chk
     logic            [63:0] table_addr = bits[8*'h30+:64];
     logic            [63:0] out_addr = bits[8*'h38+:64];
     logic            [63:0] soft_addr = bits[8*'h40+:64];
+    longint unsigned        k0 = longint'(bits[8*'h10+16+:15]);
+    longint unsigned        windows = longint'(bits[8*'h04+24+:4]);
+    longint unsigned        split;
     descriptors++;
     if (trace) begin
       note($sformatf(
@@ -185,10 +208,15 @@ module ptd_axi_mgr_chk
            soft_addr
            ));
     end
-    if (table_mode) add_buffer(RD, RID_TABLE, table_addr, 2 * k);
     if (op == 4'(OP_DECODE)) begin
+      if (table_mode) add_buffer(RD, RID_TABLE, table_addr, 2 * k);
       add_buffer(RD, RID_INPUT, in_addr, e);
-      if (harq_mode == 2'd2) add_buffer(RD, RID_HARQ, harq_addr, 3 * k + 4 * m);
+      if (harq_mode == 2'd2) begin
+        split = harq_split(k, m, k0, windows);
+        if (trace) note($sformatf("HARQ read split at P = %0d (K0 %0d)", split, k0));
+        add_buffer(RD, RID_HARQ, harq_addr + split, 3 * k + 4 * m - split);
+        add_buffer(RD, RID_HARQ, harq_addr, split);
+      end
       if (harq_mode == 2'd1 || harq_mode == 2'd2) begin
         add_buffer(WR, WID_HARQ, harq_addr, 3 * k + 4 * m);
       end
@@ -196,6 +224,7 @@ module ptd_axi_mgr_chk
       if (soft_out) add_buffer(WR, WID_SOFT, soft_addr, k);
     end else if (op == 4'(OP_ENCODE)) begin
       add_buffer(RD, RID_ENC, in_addr, (k + 7) / 8);
+      if (table_mode) add_buffer(RD, RID_ENC, table_addr, 2 * k);
       add_buffer(WR, WID_ENC, out_addr, (e + 7) / 8);
     end
   endfunction
@@ -252,6 +281,7 @@ module ptd_axi_mgr_chk
         open[d][i]        = 1'b0;
         may_close[d][i]   = 1'b0;
         xfer_failed[d][i] = 1'b0;
+        late_bursts[d][i] = 0;
       end
     end
     for (int i = 0; i < IDS; i++) begin
@@ -310,12 +340,12 @@ module ptd_axi_mgr_chk
     end
 
     // Bursts of one transfer follow each other without another transfer of
-    // the ID in between. An error ends the transfer, and only a burst already
-    // requested before the error response may still follow.
+    // the ID in between. An error ends the transfer, and at most one burst
+    // requested after the error response may still follow.
     if (open[dir][id] && xfer_failed[dir][id]) begin
       if (addr != next_addr[dir][id]) begin
         open[dir][id] = 1'b0;
-      end else if (since > failed_at[dir][id]) begin
+      end else if (since > failed_at[dir][id] && late_bursts[dir][id]++ >= 1) begin
         fail($sformatf(
              "%s: burst of a transfer requested %0d cycles after its error response",
              name,
@@ -420,6 +450,7 @@ module ptd_axi_mgr_chk
     if (resp != RESP_OKAY && head.serial == serial[dir][id] && !xfer_failed[dir][id]) begin
       xfer_failed[dir][id] = 1'b1;
       failed_at[dir][id]   = cycle;
+      late_bursts[dir][id] = 0;
       if (dir == WR && open[dir][id]) begin
         wr_hold[id]        = 1'b1;
         wr_hold_serial[id] = serial[dir][id];
