@@ -60,7 +60,7 @@ The targets below run outside `make ci`.
 | `make frames` | The RTL top level on all 200 sampled frames against the model. |
 | `make accuracy` | FER curves of the fixed-point and floating-point models. |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top` with the per-unit breakdown (`make -C syn units`), and layout of each unit through its flat-port wrapper in `syn/`, with `scripts/pnr_report.py` reading the reports. |
-| `make test-netlist` | The synthesized `ptd_top` on the K = 40 one-window decode (Verilator) and from X through reset (Icarus). |
+| `make test-netlist` | The synthesized `ptd_top` on the K = 40 one-window decode (Verilator) and from X through reset (Icarus). For Verilator the cell instances are replaced by their Liberty functions, which `make test-gl-cells` checks cell by cell against the vendor models and `make test-gl-inline` checks by equivalence on netlist modules. |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
 Icarus Verilog, the OpenROAD flow, Python 3 with NumPy, and ccache where
@@ -110,7 +110,7 @@ The results below were measured by the make target named in each row.
 | Decode throughput, K = 6,144, rate 1/3, 6 iterations, 4 jobs, 200-cycle memory | 1.138 bits per cycle (21,591 cycles) | >= 1.11 | `make test-top` (`throughput`) |
 | Decode throughput as above, every job combining with its HARQ buffer | 1.107 bits per cycle (22,196 cycles) | >= 1.11 | `make test-top` (`throughput_harq`, known failure) |
 | Latency, K = 40, 8 iterations, 100-cycle memory, doorbell to record | 938 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
-| Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.091 bits per cycle (28,235 cycles), measured before the shorter first-job path | none | `make test-top` (`stream_k40`) |
+| Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.092 bits per cycle (27,799 cycles) | none | `make test-top` (`stream_k40`) |
 | Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
 | Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 63.55, 48.35 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
 | Encoder alone, K = 504, and K = 6,144 at E = 6,468 and 18,444, 200-cycle port model | 16.59, 16.84 and 48.03 bits per cycle | 16 | `make test-enc` (`perf504`, `perf095`, `perf`) |
@@ -122,8 +122,10 @@ The results below were measured by the make target named in each row.
 | Descriptor check latency | at most 30 cycles | < 97 (three encode-ring checkers at 33.2 cycles per job) | `make test-jq` |
 | DMA read rates alone, 200-cycle memory: input LLRs, HARQ read, both together | 0.98, 0.98 and 0.97 beats per cycle | one beat per cycle | `make test-dma` |
 | DMA write rates alone, 200-cycle memory | 0.88 (completion records) to 1.00 beats per cycle | | `make test-dma` |
-| Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options, before the shorter first-job path | every frame | `make frames` |
+| Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options, on the tree before the DMA error-reaction change | every frame | `make frames` |
 | Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds | 33 of 33 pass, each up to about 150,000 cycles | every run | `make test-top` |
+| AXI4 manager rules of section 2.4 on every top-level run (client IDs, burst lengths and splits, transfer order per ID, write strobes, stop after an error, HARQ read after write-back), with a memory that reorders responses across IDs, interleaves read data and stalls every channel | every run passes the checker, including 9 runs with the widest memory freedom (`axi_free_*`) | every run | `make test-top` |
+| Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs | see known issues | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.286 +/- 0.009 dB (fixed 0.822 dB, float 0.536 dB, 2,000 to 4,000 frames a point) | <= 0.3 dB with gap + 2 sd | `make accuracy` (about 2 hours on 3 processes) |
 | Line, branch and cover-point coverage of `rtl/*.sv` | 97.46 % of lines (920 of 944 points), 98.20 % of branches (1,696 of 1,727), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
@@ -132,11 +134,13 @@ The results below were measured by the make target named in each row.
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | `make formal` run time, 20 tasks four at a time | longest task 125 s (`fetch2`) | | `make formal` in `.ci/run` |
 | Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 364 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
-| Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,145 of 13,145 nets routed, 0 DRC, setup +650.5 / +797.2 ps, hold +21.1 / +48.9 ps, with the earlier SDC (port delays on the core clock) | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` |
-| Layout of `ptd_csr` (2,426 cells), 450 MHz, WC and BC | 2,742 of 2,742 nets routed, 0 DRC, setup +247.5 / +595.0 ps, hold +8.7 / +50.9 ps, with the earlier SDC | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` |
+| Layout of `ptd_csr` (2,136 cells), 450 MHz, WC and BC | 2,467 of 2,467 nets routed, 0 DRC, setup +667.3 / +1,160.3 ps, hold +19.1 / +48.8 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` (15 min, 2.4 GB) |
+| Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,135 of 13,135 nets routed, 0 DRC, setup +975.9 / +1,258.6 ps, hold +19.9 / +49.6 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` (58 min, 4.7 GB) |
+| Layout of the `ptd_derm` byte window (14,719 cells, stands for the input and HARQ windows), 450 MHz, WC and BC | 14,601 of 14,601 nets routed, 0 DRC, setup +942.2 / +1,268.7 ps, hold +43.2 / +51.7 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_derm_bytes_flat` (61 min) |
+| Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core 62,716 (+678.2), output 31,831 (+623.0) | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of `ptd_ext_store` with the hard-decision sets in macros, 450 MHz, WC | 39,423 cells (3,559 flops, 176 macros), 30,978 um2, worst setup +871.6 ps | no negative slack | `make -C syn synth DESIGN_NAME=ptd_ext_store_flat` |
-| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,363,161 cells (160,269 flops, 367 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 108 fakeregfile_32x46), 289,547 um2, worst setup +514.5 ps, no failing endpoint | no negative slack | `make synth` (2 h 36 min, 6.3 GB peak), on the tree before the hard-decision macros and the shorter first-job path |
-| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 166,175 (18,532, 31), `u_agu` 72,134 (10,109, 96), `u_csr` 2,697 (317), `u_derm` 108,634 (9,033), `u_dma` 105,630 (18,420, 50), `u_ext_store` 153,645 (16,735, 144), `u_iter_ctrl` 21,502 (3,815), `u_job_queue` 45,095 (7,814, 14), `u_llr_store` 13,341 (199, 16), `u_output` 8,819 (1,999), `u_perm_net` 49,690 (3,578), `u_siso_array` glue 52,608 (5,942, 16), each of 8 engines about 70,400 (7,972) | | `make -C syn units` after `make synth` |
+| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,253,461 cells (147,249 flops, 399 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 140 fakeregfile_32x46), 279,044 um2, worst setup -729.1 ps on 1,072 endpoints, every one a macro write-data pin of `u_ext_store` (see known issues) | no negative slack | `make synth` (2 h 22 min, 6.3 GB peak), on the tree before the DMA error-reaction change |
+| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 166,809 (18,532, 31), `u_agu` 73,707 (10,110, 96), `u_csr` 2,697 (317), `u_derm` 107,761 (9,036), `u_dma` 105,589 (18,420, 50), `u_ext_store` 40,995 (3,567, 176), `u_iter_ctrl` 21,541 (3,819), `u_job_queue` 49,613 (7,954, 14), `u_llr_store` 13,414 (199, 16), `u_output` 8,665 (1,999), `u_perm_net` 49,583 (3,578), `u_siso_array` glue 52,530 (5,942, 16), each of 8 engines about 70,050 (7,972) | | `make -C syn units` after `make synth` |
 | Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
 
 ## Known issues
@@ -165,8 +169,8 @@ The results below were measured by the make target named in each row.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
-* `make frames` (200 frames) and `stream_k40` were last measured before the
-  shorter first-job path; frames 0 to 23 run in `make test`.
+* `make frames` (200 frames) was last run on the tree before the DMA
+  error-reaction change. Frames 0 to 23 run in `make test`.
 * The job-queue fetch proof is bounded and shallow. With a free environment
   the run time of abc bmc3 doubles with every step past step 18, so depth 24
   reaches only the first job token of each ring and depth 19 on rings of 4
@@ -177,29 +181,47 @@ The results below were measured by the make target named in each row.
   start at zero. The wiring between the fetch and completion parts inside
   `ptd_job_queue` and the interrupt unit are checked only in simulation by
   `ptd_jq_order_chk`.
-* Stream runs check interrupt causes only for COUNT, ERROR and CPL_WRITE, and
-  for TIMER only that it stays clear when COAL_TIMEOUT is 0. The memory model
-  of the testbench does not check that bursts of one ID keep transfer order.
+* The interrupt reference (`+irq_ref`) was written while section 6 gave no
+  latencies and expects CPL_PROD to pass a record in the cycle after its
+  completion write response. The block takes 4 cycles, passes one record
+  per cycle and sets COUNT, TIMER and ERROR one cycle after their condition,
+  which section 6 of the specification now states. Until the reference
+  follows that table, nine runs (`stream_timer_mix`, `stream_timer_faults`,
+  `stream_timer_cpl_err`, `stream_timer_faults_min`, `irq_*_ref`) are listed
+  in `dv/tests/known_fail.txt`, and `stream_timer_tiny` and
+  `stream_timer_min` pass only with `+cpl_delay=5`, a waiver of that
+  latency. The memory model of the testbench does not check that bursts of
+  one ID keep transfer order.
 * The specification does not give a bound on a descriptor read that is
   issued after ENABLE is cleared (software waits for ACTIVE), nor the
   transfer code in DETAIL when two transfers of one job fail in the same
   cycle. How far CONS runs ahead of completion behind a full completion ring
   depends on queue depths, which are given in section 4.1 but not as a
   single figure.
-* The `make synth` figures come from the tree before the hard-decision sets
-  moved to macros (13,312 flops of `u_ext_store` in that run) and before the
-  shorter first-job path. The top has not been synthesized again. The slang
-  front end gives every instance its own module, so the eight engines are
-  mapped eight times, which is most of the 2 h 36 min.
-* `make test-gl-reset` fails on the netlist of that synthesis (Icarus, from
-  X): every control output is known at the end of reset, but `m_axi_wvalid`
-  turns X in the fourth cycle after reset, with every request input idle.
-  `m_axi_wvalid` is the reset signal AND the not-empty flag of the W queue
-  of `ptd_dma_wr`, so the queue count picks up an X from unreset state
-  upstream (a write client request or the order queue). The cause is not
-  yet found, and whether it is a design fault or pessimism of the gate
-  models is open. `make test-gl-top` (Verilator on the 1.36 million-cell
-  netlist) has not been run.
+* `make synth` of the current tree fails setup by 729.1 ps before
+  placement, on 1,072 macro write-data pins of `u_ext_store`. The
+  hard-decision slices write one bit spread over the 32 data pins of a
+  masked macro, so one output bit of the permutation network's 15-level
+  write mux drives 67 macro pins (335 fF) with no buffer, and that one gate
+  takes 2,159 ps. Before the hard-decision sets moved into macros the worst
+  slack was +514.5 ps. The fix is a register on the hard-decision write in
+  `ptd_ext_hd_port`, after a check that no reader sees the extra cycle. It
+  has not been made. The figures are from the tree before the DMA
+  error-reaction change. The slang front end gives every instance its own
+  module, so the eight engines are mapped eight times, which is most of the
+  2 h 22 min.
+* `make test-gl-reset` fails on the netlist of the earlier synthesis
+  (Icarus, from X): `m_axi_wvalid` turns X from the fourth cycle after reset
+  and the other 10 control outputs stay known. The cause is X pessimism of
+  the gate models, not a design fault. Synthesis folded the synchronous reset
+  of `u_dma.u_wr.u_order.count[3]` into its next-state logic, so with
+  `rst_n` low its D input is 0 for either value of the flop (proven with
+  Yosys `sat` on the netlist), but the gate models give X AND X = X. Keeping
+  each synchronous reset as its own gate at the flop D in synthesis would
+  remove it. It has not been run on the new netlist, whose Icarus build
+  needs about 14 GB. `make test-gl-top` has not run: Verilator needs more
+  than 9.7 GB for the 1.25 million-cell netlist, more than was free beside
+  the layouts.
 * `make pnr` has finished for `ptd_csr` and `ptd_output` only, both with the
   earlier SDC. The SDC now takes port delays from a virtual clock that
   carries 300 ps of clock-tree insertion delay, because without it the SISO
@@ -214,9 +236,11 @@ The results below were measured by the make target named in each row.
   and have no split into sub-units yet. `ptd_agu` (as `ptd_agu_core` and
   `ptd_agu_table`), `ptd_perm_net`, `ptd_llr_store`, `ptd_ext_store` and
   `ptd_siso_engine` have not been laid out.
-* `ptd_dma` and `ptd_encoder` hold about 18,000 flops each after synthesis.
-  Their buffers have not been read against the 4,096-bit rule for storage in
-  flops.
+* Apart from the written exceptions, no storage of `ptd_dma` or
+  `ptd_encoder` holds more than 4,096 bits in flops (read from the RTL and
+  the register list of `make -C syn units`). The largest are the W queue of
+  `ptd_dma_wr` (1,445 flops) and its held beats (1,240). The encoder's job
+  table holds 5,312 bits and its side arrays another 496.
 * `ptd_agu_table` and `ptd_enc_lanes` keep their 6,144-bit `seen` arrays in
   flops, with the reasons in `doc/architecture.rst` (Memories).
 * The table RAM (two slots, about 160 kbit) and the encoder buffers (about
