@@ -41,7 +41,7 @@ PTD_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x34 \
 export ADDITIONAL_LEFS  = $(foreach m,$(PTD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(PTD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 
 # =============================================================================
 # Layout pieces
