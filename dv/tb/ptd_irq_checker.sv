@@ -38,22 +38,12 @@ module ptd_irq_checker
     input logic              irq
 );
 
-  // The reference runs at the earliest timing the interface specification
-  // allows. The port may follow it by IRQ_LAG cycles, for a status bit loaded
-  // at the end of the cycle in which its condition holds. A register write
-  // takes effect from the cycle after its handshake up to its write response.
-  // In between, every output that the write can change is unknown, and a
-  // cause that differs between the two is unknown until a clear settles it.
-  // Unknown bits are kept in masks beside the values, because the simulator
-  // has no X.
-  localparam int unsigned IRQ_LAG = 1;
-
-  // A completion write response moves CPL_PROD in the next cycle, because an
-  // error record sets ERROR in the cycle after it is written. +cpl_delay=N
-  // moves it N cycles after an OKAY response instead, as a waiver of that
-  // latency alone while the rest of the model is checked. A failed response
-  // sets CPL_ERR.VALID in the next cycle either way.
-  localparam int unsigned CPL_DELAY = 1;
+  // Every value is modelled at the exact cycle of the latency table, so the
+  // port is compared with no tolerance. Cycle t is the one whose signals are
+  // sampled at a rising edge.
+  localparam int unsigned RESPONSE_LATENCY = 4;
+  localparam int unsigned RESPONSE_SPACING = 2;
+  localparam int unsigned WRITE_LATENCY = 2;
   localparam int unsigned AGE_MAX = (1 << 24) - 1;
   localparam int unsigned MAX_SLOTS = 1 << 15;
   localparam int unsigned STATUS_BYTE = 4;
@@ -63,93 +53,93 @@ module ptd_irq_checker
     logic [31:0] count;
   } cpl_write_t;
 
+  typedef struct packed {
+    logic [63:0] due;
+    logic [31:0] slot;
+  } record_pass_t;
+
+  typedef struct packed {
+    logic [63:0] due;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } reg_write_t;
+
+  typedef struct packed {
+    logic [63:0] cycle;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } reg_half_t;
+
+  typedef struct packed {
+    logic [11:0] addr;
+    logic [3:0]  status;
+    logic [31:0] prod;
+  } reg_read_t;
+
   bit                     enabled;
   bit                     trace;
+  longint unsigned        now;
 
   // ===========================================================================
-  // Reference state, as seen in the current cycle
+  // Reference state of the current cycle
   // ===========================================================================
   logic            [15:0] coal_count;
   logic            [23:0] coal_timeout;
   logic            [ 3:0] irq_mask;
   longint unsigned        cpl_base;
   int unsigned            cpl_log2;
-  bit                     ring_enable    [        2];
+  bit                     ring_enable       [        2];
   int unsigned            prod;
-  int unsigned            prod_answered;
   int unsigned            cons;
   int unsigned            age;
   logic            [ 3:0] status;
-  logic            [ 3:0] status_unknown;
+  logic            [ 2:0] condition;
   bit                     cpl_valid;
-  bit                     slot_error     [MAX_SLOTS];
+  bit                     slot_error        [MAX_SLOTS];
   int unsigned            errors_pending;
 
-  // Completion writes issued, and how many of them went out before a failure
-  cpl_write_t             cpl_writes     [        $];
+  // Values of the previous cycle
+  int unsigned            pending_before;
+  logic            [ 2:0] condition_before;
+  logic                   irq_expected;
+
+  // Completion writes issued, responses taken and records waiting to pass
+  cpl_write_t             cpl_writes        [        $];
   int unsigned            stale;
+  bit                     write_failed;
+  int unsigned            prod_answered;
+  bit                     response_seen;
+  longint unsigned        response_cycle;
+  longint unsigned        last_pass;
+  record_pass_t           passes            [        $];
+  longint unsigned        error_sets        [        $];
 
-  // Records answered and waiting for the completion delay
-  typedef struct packed {
-    logic [63:0] due;
-    logic [31:0] slot;
-    logic [31:0] count;
-  } response_t;
-
-  int unsigned            cpl_delay;
-
-  // Register write between its handshake and its response, and the causes
-  // as they stand if it has not yet taken effect
-  bit                     write_open;
-  bit                     cons_open;
-  logic            [ 2:0] clear_open;
-  logic            [ 2:0] clear_blocked;
-  logic            [ 3:0] old_mask;
-  int unsigned            old_cons;
-  int unsigned            age_low;
-  int unsigned            age_early;
-  int unsigned            age_late;
-  int unsigned            old_errors;
-  longint unsigned        now;
-  response_t              responses      [        $];
-
-  // Register write being assembled
-  bit                     aw_seen;
-  bit                     w_seen;
-  logic            [11:0] write_addr;
-  logic            [31:0] write_data;
-  logic            [ 3:0] write_strb;
-
-  // Reference outputs of this and the last IRQ_LAG cycles, newest first
-  logic                   irq_history    [IRQ_LAG+1];
-  logic                   irq_unknown    [IRQ_LAG+1];
-  logic            [ 3:0] status_history [IRQ_LAG+1];
-  logic            [ 3:0] unknown_history[IRQ_LAG+1];
-  int unsigned            prod_history   [IRQ_LAG+1];
-
-  // Register read in flight
-  bit                     read_open;
-  logic            [11:0] read_addr;
-  logic            [ 3:0] seen_one;
-  logic            [ 3:0] seen_zero;
-  int unsigned            prod_seen      [        $];
+  // Register writes and reads in flight
+  reg_half_t              aw_halves         [        $];
+  reg_half_t              w_halves          [        $];
+  reg_write_t             reg_writes        [        $];
+  reg_read_t              reg_reads         [        $];
 
   // A mismatch of the line is reported some cycles later, with the edges
-  // that followed it, so the report shows by how much the port was late
+  // that followed it, so the report shows by how much the port was off
   localparam int unsigned REPORT_DELAY = 64;
-  bit              report_due;
-  longint unsigned report_cycle;
-  string           report_text;
-  longint unsigned ref_rise_cycle;
-  longint unsigned ref_fall_cycle;
+  bit                     report_due;
+  longint unsigned        report_cycle;
+  string                  report_text;
+  longint unsigned        ref_rise_cycle;
+  longint unsigned        ref_fall_cycle;
+  logic                   irq_before;
+  logic                   irq_seen;
 
   // Statistics
-  int unsigned     timer_sets;
-  int unsigned     irq_rises;
-  int unsigned     status_reads;
-  int unsigned     timer_reads;
-  int unsigned     prod_reads;
-  logic            irq_seen;
+  int unsigned            timer_sets;
+  int unsigned            irq_rises;
+  int unsigned            status_reads;
+  int unsigned            timer_reads;
+  int unsigned            prod_reads;
+  int unsigned            records_passed;
 
   function automatic int unsigned cpl_size();
     return 1 << cpl_log2;
@@ -188,43 +178,29 @@ module ptd_irq_checker
   // Reset
   // ===========================================================================
   function automatic void reset_state();
-    coal_count     = 16'd1;
-    coal_timeout   = '0;
-    irq_mask       = '0;
-    cpl_base       = 0;
-    cpl_log2       = 1;
-    ring_enable[0] = 1'b0;
-    ring_enable[1] = 1'b0;
-    prod           = 0;
-    prod_answered  = 0;
-    cons           = 0;
-    old_cons       = 0;
-    old_errors     = 0;
-    age            = 0;
-    age_low        = 0;
-    status         = '0;
-    status_unknown = '0;
-    old_mask       = '0;
-    cpl_valid      = 1'b0;
-    errors_pending = 0;
-    foreach (slot_error[i]) slot_error[i] = 1'b0;
+    coal_count       = 16'd1;
+    coal_timeout     = '0;
+    irq_mask         = '0;
+    cpl_base         = 0;
+    cpl_log2         = 1;
+    ring_enable[0]   = 1'b0;
+    ring_enable[1]   = 1'b0;
+    status           = '0;
+    condition        = '0;
+    condition_before = '0;
+    cpl_valid        = 1'b0;
+    irq_expected     = 1'b0;
     cpl_writes.delete();
-    responses.delete();
-    write_open    = 1'b0;
-    cons_open     = 1'b0;
-    clear_open    = '0;
-    clear_blocked = '0;
     stale         = 0;
-    aw_seen       = 1'b0;
-    w_seen        = 1'b0;
-    read_open     = 1'b0;
-    for (int d = 0; d <= IRQ_LAG; d++) begin
-      irq_history[d]     = 1'b0;
-      irq_unknown[d]     = 1'b0;
-      status_history[d]  = '0;
-      unknown_history[d] = '0;
-      prod_history[d]    = 0;
-    end
+    write_failed  = 1'b0;
+    response_seen = 1'b0;
+    passes.delete();
+    error_sets.delete();
+    aw_halves.delete();
+    w_halves.delete();
+    reg_writes.delete();
+    reg_reads.delete();
+    restart_ring();
   endfunction
 
   // BASE or SIZE accepted: both indexes restart
@@ -232,45 +208,41 @@ module ptd_irq_checker
     prod           = 0;
     prod_answered  = 0;
     cons           = 0;
-    old_cons       = 0;
-    old_errors     = 0;
     age            = 0;
-    age_low        = 0;
+    pending_before = 0;
+    last_pass      = 0;
     errors_pending = 0;
     foreach (slot_error[i]) slot_error[i] = 1'b0;
   endfunction
 
   // ===========================================================================
-  // Register writes
+  // Register writes, in the cycle they take effect
   // ===========================================================================
   // A BASE or SIZE write of the completion ring is also ignored while
   // STATUS.BUSY is set. The runs under this check set the ring up before they
   // enable a descriptor ring, so only ENABLE is followed here.
   function automatic void apply_write(input logic [11:0] addr, input logic [31:0] data,
-                                      input logic [3:0] strb, output logic [2:0] clear,
-                                      output bit cons_written);
+                                      input logic [3:0] strb, inout logic [2:0] clear,
+                                      inout bit cons_written);
     logic        [31:0] value;
     int unsigned        ahead;
-    clear        = '0;
-    cons_written = 1'b0;
     case (addr)
-      R_IRQ_STATUS:   clear = data[2:0] & {3{strb[0]}};
-      R_IRQ_MASK: begin
-        old_mask = irq_mask;
-        irq_mask = 4'(merge(32'(irq_mask), data, strb));
-      end
+      R_IRQ_STATUS:   clear |= data[2:0] & {3{strb[0]}};
+      R_IRQ_MASK:     irq_mask = 4'(merge(32'(irq_mask), data, strb));
       R_COAL_COUNT:   coal_count = 16'(merge(32'(coal_count), data, strb));
       R_COAL_TIMEOUT: coal_timeout = 24'(merge(32'(coal_timeout), data, strb));
-      R_CPL_ERR:      if (data[0] && strb[0]) cpl_valid = 1'b0;
       R_DEC_CTRL:     if (strb[0]) ring_enable[0] = data[0];
       R_ENC_CTRL:     if (strb[0]) ring_enable[1] = data[0];
+      R_CPL_ERR: begin
+        if (data[0] && strb[0]) begin
+          cpl_valid    = 1'b0;
+          write_failed = 1'b0;
+        end
+      end
       R_CPL_CONS: begin
         value = merge(32'(cons), data, strb) & 32'hFFFF;
         ahead = (value + cpl_size() - cons) % cpl_size();
         if (value < cpl_size() && ahead <= pending()) begin
-          cons_open  = 1'b1;
-          old_cons   = cons;
-          old_errors = errors_pending;
           for (int unsigned n = 0; n < ahead; n++) begin
             if (slot_error[(cons+n)%cpl_size()]) errors_pending--;
             slot_error[(cons+n)%cpl_size()] = 1'b0;
@@ -305,7 +277,7 @@ module ptd_irq_checker
   endfunction
 
   // ===========================================================================
-  // Completion writes
+  // Completion writes and their responses
   // ===========================================================================
   function automatic void issue_write(input longint unsigned addr, input int unsigned beats);
     longint unsigned offset = addr - cpl_base;
@@ -319,11 +291,10 @@ module ptd_irq_checker
            cpl_base
            ));
     end
-    if (cpl_valid || stale != 0) begin
+    if (write_failed || stale != 0) begin
       fail($sformatf(
-           "completion write at slot %0d issued with CPL_ERR.VALID %0d and %0d %s",
+           "completion write at slot %0d issued after a failed write, %0d %s",
            slot,
-           cpl_valid,
            stale,
            "earlier writes still unanswered"
            ));
@@ -331,8 +302,17 @@ module ptd_irq_checker
     cpl_writes.push_back('{slot: slot, count: beats});
   endfunction
 
+  // Responses are taken at most every RESPONSE_SPACING cycles, stale and
+  // failed ones included. Records pass one per cycle in slot order.
   function automatic void take_response(input logic [1:0] resp);
-    cpl_write_t write;
+    cpl_write_t      write;
+    longint unsigned taken = now;
+    longint unsigned due;
+    if (response_seen && taken < response_cycle + RESPONSE_SPACING) begin
+      taken = response_cycle + RESPONSE_SPACING;
+    end
+    response_seen  = 1'b1;
+    response_cycle = taken;
     if (cpl_writes.size() == 0) fail("completion write response without a write");
     write = cpl_writes.pop_front();
 
@@ -347,181 +327,127 @@ module ptd_irq_checker
            ));
     end
     if (resp != RESP_OKAY) begin
-      cpl_valid = 1'b1;
-      stale     = cpl_writes.size();
+      write_failed = 1'b1;
+      stale        = cpl_writes.size();
+      error_sets.push_back(taken + RESPONSE_LATENCY);
       return;
     end
     prod_answered = (prod_answered + write.count) % cpl_size();
-    responses.push_back('{due: now + 64'(cpl_delay) - 1, slot: write.slot, count: write.count});
+    due = taken + RESPONSE_LATENCY;
+    for (int unsigned n = 0; n < write.count; n++) begin
+      if (due <= last_pass) due = last_pass + 1;
+      passes.push_back('{due: due, slot: write.slot + n});
+      last_pass = due;
+      records_passed++;
+    end
   endfunction
 
-  function automatic void advance_prod(input int unsigned first, input int unsigned count);
-    record_t     record;
-    int unsigned slot;
-    for (int unsigned n = 0; n < count; n++) begin
-      slot   = first + n;
-      record = u_mem.mem.read_record(cpl_base + longint'(slot) * CPL_BYTES);
-      if (record[8*STATUS_BYTE+:8] != 8'(ST_OK)) begin
-        slot_error[slot] = 1'b1;
-        errors_pending++;
-        old_errors++;
-      end
+  function automatic void pass_record(input int unsigned slot);
+    record_t record = u_mem.mem.read_record(cpl_base + longint'(slot) * CPL_BYTES);
+    if (record[8*STATUS_BYTE+:8] != 8'(ST_OK)) begin
+      slot_error[slot] = 1'b1;
+      errors_pending++;
     end
-    prod = (prod + count) % cpl_size();
+    prod = (prod + 1) % cpl_size();
+    if (trace) note($sformatf("irq ref: record %0d passed, %s", slot, state_text()));
   endfunction
 
   // ===========================================================================
   // One cycle of the reference
   // ===========================================================================
   function automatic void step();
-    int unsigned       pending_before = pending();
-    int unsigned       old_pending_before;
-    int unsigned       old_pending;
-    logic              irq_next = |(status & ~status_unknown & irq_mask);
-    logic              irq_next_unknown = !irq_next && |(status_unknown & irq_mask);
-    logic              irq_old = |(status & ~status_unknown & old_mask);
-    logic        [2:0] condition_unknown = '0;
-    bit                closing;
-    logic        [2:0] clear = '0;
-    logic        [2:0] condition;
-    logic        [2:0] old_condition;
-    bit                cons_written = 1'b0;
-    logic              timer_before = status[1];
+    logic [2:0] clear = '0;
+    bit         cons_written = 1'b0;
+    logic       timer_before = status[1];
+    reg_half_t  aw_half;
+    reg_half_t  w_half;
 
+    // CPL_PROD, register writes and CPL_ERR.VALID of this cycle
+    while (passes.size() != 0 && passes[0].due <= now) begin
+      if (passes[0].due < now) fail("record pass skipped by the reference");
+      pass_record(passes[0].slot);
+      void'(passes.pop_front());
+    end
+    while (reg_writes.size() != 0 && reg_writes[0].due <= now) begin
+      if (!s_axil_bvalid) fail("register write took effect without its write response");
+      apply_write(reg_writes[0].addr, reg_writes[0].data, reg_writes[0].strb, clear, cons_written);
+      if (trace) begin
+        note($sformatf(
+             "irq ref: write %03h %08h in effect, %s",
+             reg_writes[0].addr,
+             reg_writes[0].data,
+             state_text()
+             ));
+      end
+      void'(reg_writes.pop_front());
+    end
+    while (error_sets.size() != 0 && error_sets[0] <= now) begin
+      cpl_valid = 1'b1;
+      void'(error_sets.pop_front());
+    end
+
+    // Age counter
+    if (cons_written || pending() == 0 || pending_before == 0) age = 0;
+    else if (age < AGE_MAX) age++;
+
+    // Status loaded from the causes of the previous cycle
+    status[2:0] = condition_before | (status[2:0] & ~clear);
+    status[3]   = cpl_valid;
+    if (status[1] && !timer_before) timer_sets++;
+
+    // Causes of this cycle
+    condition[0] = coal_count != 0 && pending() >= 32'(coal_count);
+    condition[1] = coal_timeout != 0 && pending() > 0 && age >= 32'(coal_timeout);
+    condition[2] = errors_pending != 0;
+    if (trace && (condition != condition_before || clear != 0)) begin
+      note($sformatf("irq ref: causes %03b, clear %03b, %s", condition, clear, state_text()));
+    end
+
+    // Register reads return the value of their address cycle
+    if (s_axil_rvalid && s_axil_rready && reg_reads.size() != 0) begin
+      check_read(reg_reads.pop_front());
+    end
+    if (s_axil_arvalid && s_axil_arready) begin
+      reg_reads.push_back('{addr: s_axil_araddr, status: status, prod: 32'(prod)});
+    end
+
+    // Register writes take effect WRITE_LATENCY cycles after both halves
     if (s_axil_awvalid && s_axil_awready) begin
-      aw_seen    = 1'b1;
-      write_addr = s_axil_awaddr;
+      aw_halves.push_back('{cycle: now, addr: s_axil_awaddr, data: '0, strb: '0});
     end
     if (s_axil_wvalid && s_axil_wready) begin
-      w_seen     = 1'b1;
-      write_data = s_axil_wdata;
-      write_strb = s_axil_wstrb;
+      w_halves.push_back('{cycle: now, addr: '0, data: s_axil_wdata, strb: s_axil_wstrb});
     end
-    // Output changes of a mask write may come late
-    if (write_open && !irq_next_unknown && irq_next != irq_old) irq_next_unknown = 1'b1;
-
-    // A write response closes the window of its write, one cycle later
-    closing = write_open && s_axil_bvalid;
-    if (aw_seen && w_seen) begin
-      aw_seen    = 1'b0;
-      w_seen     = 1'b0;
-      write_open = 1'b1;
-      closing    = 1'b0;
-      old_mask   = irq_mask;
-      apply_write(write_addr, write_data, write_strb, clear, cons_written);
-      clear_open    = clear;
-      clear_blocked = '0;
-      if (trace)
-        note($sformatf("irq ref: write %03h %08h, %s", write_addr, write_data, state_text()));
+    while (aw_halves.size() != 0 && w_halves.size() != 0) begin
+      aw_half = aw_halves.pop_front();
+      w_half  = w_halves.pop_front();
+      reg_writes.push_back('{
+          due: (aw_half.cycle > w_half.cycle ? aw_half.cycle : w_half.cycle) + WRITE_LATENCY,
+          addr: aw_half.addr,
+          data: w_half.data,
+          strb: w_half.strb
+      });
     end
-    old_pending_before = (prod + cpl_size() - old_cons) % cpl_size();
 
     // A write issued in the cycle of a failed response is one of the stale ones
     if (m_axi_awvalid && m_axi_awready && m_axi_awid == ID_W'(WID_CPL)) begin
       issue_write(longint'(m_axi_awaddr), int'(m_axi_awlen) + 1);
     end
     if (m_axi_bvalid && m_axi_bready && m_axi_bid == ID_W'(WID_CPL)) take_response(m_axi_bresp);
-    while (responses.size() != 0 && responses[0].due <= now) begin
-      if (trace)
-        note($sformatf(
-             "irq ref: records %0d to %0d answered",
-             responses[0].slot,
-             responses[0].slot + responses[0].count - 1
-             ));
-      advance_prod(responses[0].slot, responses[0].count);
-      void'(responses.pop_front());
-    end
+
+    irq_expected     = |(status & irq_mask);
+    pending_before   = pending();
+    condition_before = condition;
     now++;
-
-    // Age counter restarted at the earliest and at the latest effect of the
-    // last CPL_CONS write
-    if (cons_written || pending_before == 0) age = 0;
-    else if (age < AGE_MAX) age++;
-    if (cons_open && closing || old_pending_before == 0) age_low = 0;
-    else if (age_low < AGE_MAX) age_low++;
-    age_early = age > age_low ? age : age_low;
-    age_late = age > age_low ? age_low : age;
-
-    // Causes
-    condition[0] = coal_count != 0 && pending() >= coal_count;
-    condition[1] = coal_timeout != 0 && pending() > 0 && age_early >= coal_timeout;
-    if (condition[1] && age_late < coal_timeout) condition_unknown[1] = 1'b1;
-    condition[2] = errors_pending != 0;
-    if (cons_open) begin
-      old_pending      = (prod + cpl_size() - old_cons) % cpl_size();
-      old_condition[0] = coal_count != 0 && old_pending >= coal_count;
-      old_condition[1] = coal_timeout != 0 && old_pending > 0 && age_low >= coal_timeout;
-      old_condition[2] = old_errors != 0;
-      condition_unknown |= old_condition ^ condition;
-    end
-    if (trace && (condition != status_history[0][2:0] || condition_unknown != 0 || clear != 0)) begin
-      note($sformatf(
-           "irq ref: causes %03b, unknown %03b, clear %03b, %s",
-           condition,
-           condition_unknown,
-           clear,
-           state_text()
-           ));
-    end
-    // A clear takes effect somewhere in its window, so a cleared bit is X
-    // until the window closes, and stays X if its condition held in between
-    for (int b = 0; b < 3; b++) begin
-      bit cause_set = condition[b] && !condition_unknown[b];
-      bit cause_clear = !condition[b] && !condition_unknown[b];
-      bit bit_clear = !status[b] && !status_unknown[b];
-      if (clear_open[b] && !cause_clear) clear_blocked[b] = 1'b1;
-      if (cause_set || (!clear_open[b] && status[b] && !status_unknown[b])) begin
-        status[b]         = 1'b1;
-        status_unknown[b] = 1'b0;
-      end else if (!clear_open[b] || (!closing && bit_clear)) begin
-        status_unknown[b] = status_unknown[b] || condition_unknown[b];
-        status[b]         = 1'b0;
-      end else if (!closing || clear_blocked[b] || condition_unknown[b]) begin
-        status[b]         = 1'b0;
-        status_unknown[b] = 1'b1;
-      end else begin
-        status[b]         = 1'b0;
-        status_unknown[b] = 1'b0;
-      end
-    end
-    if (closing) begin
-      write_open = 1'b0;
-      cons_open  = 1'b0;
-      clear_open = '0;
-      old_cons   = cons;
-      old_errors = errors_pending;
-    end
-    status[3] = cpl_valid;
-    if (status[1] && !timer_before) timer_sets++;
-
-    for (int d = IRQ_LAG; d > 0; d--) begin
-      irq_history[d]     = irq_history[d-1];
-      irq_unknown[d]     = irq_unknown[d-1];
-      status_history[d]  = status_history[d-1];
-      unknown_history[d] = unknown_history[d-1];
-      prod_history[d]    = prod_history[d-1];
-    end
-    irq_history[0]     = irq_next;
-    irq_unknown[0]     = irq_next_unknown;
-    status_history[0]  = status;
-    unknown_history[0] = status_unknown;
-    prod_history[0]    = prod;
   endfunction
 
   // ===========================================================================
   // Checks
   // ===========================================================================
   function automatic void check_line();
-    bit    match = 1'b0;
-    string text = "";
-    for (int d = 0; d <= IRQ_LAG; d++) begin
-      if (irq === irq_history[d] || irq_unknown[d]) match = 1'b1;
-      text = {text, irq_unknown[d] ? "?" : $sformatf("%0d", irq_history[d])};
-    end
-
-    // Edges of the reference and of the port
-    if (irq_history[0] && !irq_history[1]) ref_rise_cycle = cycle;
-    if (!irq_history[0] && irq_history[1]) ref_fall_cycle = cycle;
+    if (irq_expected && !irq_before) ref_rise_cycle = cycle;
+    if (!irq_expected && irq_before) ref_fall_cycle = cycle;
+    irq_before = irq_expected;
     if (irq !== irq_seen) begin
       if (irq) irq_rises++;
       if (report_due) begin
@@ -535,95 +461,51 @@ module ptd_irq_checker
           )
         };
       end
+      if (trace) note($sformatf("irq ref: irq went %0d", irq));
     end
-    if (trace && irq !== irq_seen) note($sformatf("irq ref: irq went %0d", irq));
     irq_seen = irq;
 
-    if (!match && !report_due) begin
+    if (irq !== irq_expected && !report_due) begin
       report_due = 1'b1;
       report_cycle = cycle + REPORT_DELAY;
       report_text = $sformatf(
-          "irq %0d at cycle %0d, reference %s over the last %0d cycles, newest first; %s",
-          irq,
-          cycle,
-          text,
-          IRQ_LAG + 1,
-          state_text()
+          "irq %0d at cycle %0d, reference %0d; %s", irq, cycle, irq_expected, state_text()
       );
     end
     if (report_due && cycle >= report_cycle) fail(report_text);
   endfunction
 
-  function automatic void add_to_window(input int d);
-    for (int b = 0; b < 4; b++) begin
-      if (status_history[d][b] || unknown_history[d][b]) seen_one[b] = 1'b1;
-      if (!status_history[d][b] || unknown_history[d][b]) seen_zero[b] = 1'b1;
-    end
-    prod_seen.push_back(prod_history[d]);
-  endfunction
-
-  // A read returns the register at some cycle from its address handshake to
-  // its data handshake, each shifted by up to IRQ_LAG
-  function automatic void track_read();
-    bit    good = 1'b1;
-    string name;
-    if (s_axil_arvalid && s_axil_arready) begin
-      read_open = 1'b1;
-      read_addr = s_axil_araddr;
-      seen_one  = '0;
-      seen_zero = '0;
-      prod_seen.delete();
-      for (int d = IRQ_LAG; d > 0; d--) add_to_window(d);
-    end
-    if (!read_open) return;
-    add_to_window(0);
-    if (!(s_axil_rvalid && s_axil_rready)) return;
-    read_open = 1'b0;
-
-    if (read_addr == R_IRQ_STATUS) begin
-      name = "IRQ_STATUS";
+  function automatic void check_read(input reg_read_t read);
+    if (read.addr == R_IRQ_STATUS) begin
       status_reads++;
       if (s_axil_rdata[1]) timer_reads++;
-      if (s_axil_rdata[31:4] != 0) good = 1'b0;
-      for (int b = 0; b < 4; b++) begin
-        if (s_axil_rdata[b] ? !seen_one[b] : !seen_zero[b]) good = 1'b0;
+      if (s_axil_rdata != 32'(read.status)) begin
+        fail($sformatf(
+             "IRQ_STATUS read %08h, reference %01h; %s", s_axil_rdata, read.status, state_text()
+             ));
       end
-    end else if (read_addr == R_CPL_PROD) begin
-      name = "CPL_PROD";
+    end else if (read.addr == R_CPL_PROD) begin
       prod_reads++;
-      good = 1'b0;
-      foreach (prod_seen[i]) if (s_axil_rdata == 32'(prod_seen[i])) good = 1'b1;
-    end else begin
-      return;
-    end
-    if (!good) begin
-      fail($sformatf(
-           "%s read %08h, reference %s; %s",
-           name,
-           s_axil_rdata,
-           name == "CPL_PROD" ? $sformatf(
-               "%p", prod_seen
-           ) : $sformatf(
-               "bits seen set %01h, seen clear %01h", seen_one, seen_zero
-           ),
-           state_text()
-           ));
+      if (s_axil_rdata != read.prod) begin
+        fail($sformatf(
+             "CPL_PROD read %08h, reference %0d; %s", s_axil_rdata, read.prod, state_text()
+             ));
+      end
     end
   endfunction
 
   initial begin
-    enabled   = $test$plusargs("irq_ref");
-    trace     = $test$plusargs("irq_trace");
-    cpl_delay = CPL_DELAY;
-    void'($value$plusargs("cpl_delay=%d", cpl_delay));
-    if (cpl_delay == 0) fail("+cpl_delay must be 1 or more");
+    enabled        = $test$plusargs("irq_ref");
+    trace          = $test$plusargs("irq_trace");
     now            = 0;
     timer_sets     = 0;
     irq_rises      = 0;
     status_reads   = 0;
     timer_reads    = 0;
     prod_reads     = 0;
+    records_passed = 0;
     irq_seen       = 1'b0;
+    irq_before     = 1'b0;
     report_due     = 1'b0;
     ref_rise_cycle = 0;
     ref_fall_cycle = 0;
@@ -633,11 +515,12 @@ module ptd_irq_checker
         @(posedge clk);
         if (!rst_n) begin
           reset_state();
-          irq_seen = 1'b0;
+          irq_seen   = 1'b0;
+          irq_before = 1'b0;
+          now++;
           continue;
         end
         check_line();
-        track_read();
         step();
       end
     end
@@ -652,13 +535,13 @@ module ptd_irq_checker
     if (!enabled) return;
     if (report_due) fail(report_text);
     note($sformatf(
-         "interrupt reference, completion delay %0d: TIMER set %0d times, irq rose %0d times, %0d IRQ_STATUS reads (%0d with TIMER), %0d CPL_PROD reads",
-         cpl_delay,
+         "interrupt reference: TIMER set %0d times, irq rose %0d times, %0d IRQ_STATUS reads (%0d with TIMER), %0d CPL_PROD reads, %0d records passed",
          timer_sets,
          irq_rises,
          status_reads,
          timer_reads,
-         prod_reads
+         prod_reads,
+         records_passed
          ));
     void'($value$plusargs("min_timer_sets=%d", least));
     if (timer_sets < least) begin
