@@ -90,14 +90,14 @@ module ptd_irq_checker
   logic            [ 3:0] irq_mask;
   longint unsigned        cpl_base;
   int unsigned            cpl_log2;
-  bit                     ring_enable       [        2];
+  bit                     ring_enable      [        2];
   int unsigned            prod;
   int unsigned            cons;
   int unsigned            age;
   logic            [ 3:0] status;
   logic            [ 2:0] condition;
   bit                     cpl_valid;
-  bit                     slot_error        [MAX_SLOTS];
+  bit                     slot_error       [MAX_SLOTS];
   int unsigned            errors_pending;
 
   // Values of the previous cycle
@@ -106,40 +106,40 @@ module ptd_irq_checker
   logic                   irq_expected;
 
   // Completion writes issued, responses taken and records waiting to pass
-  cpl_write_t             cpl_writes        [        $];
+  cpl_write_t             cpl_writes       [        $];
   int unsigned            stale;
   bit                     write_failed;
   int unsigned            prod_answered;
   bit                     response_seen;
   longint unsigned        response_cycle;
   longint unsigned        last_pass;
-  record_pass_t           passes            [        $];
-  longint unsigned        error_sets        [        $];
+  record_pass_t           passes           [        $];
+  longint unsigned        error_sets       [        $];
 
   // Register writes and reads in flight
-  reg_half_t              aw_halves         [        $];
-  reg_half_t              w_halves          [        $];
-  reg_write_t             reg_writes        [        $];
-  reg_read_t              reg_reads         [        $];
+  reg_half_t              aw_halves        [        $];
+  reg_half_t              w_halves         [        $];
+  reg_write_t             reg_writes       [        $];
+  reg_read_t              reg_reads        [        $];
 
   // A mismatch of the line is reported some cycles later, with the edges
   // that followed it, so the report shows by how much the port was off
   localparam int unsigned REPORT_DELAY = 64;
-  bit                     report_due;
-  longint unsigned        report_cycle;
-  string                  report_text;
-  longint unsigned        ref_rise_cycle;
-  longint unsigned        ref_fall_cycle;
-  logic                   irq_before;
-  logic                   irq_seen;
+  bit              report_due;
+  longint unsigned report_cycle;
+  string           report_text;
+  longint unsigned ref_rise_cycle;
+  longint unsigned ref_fall_cycle;
+  logic            irq_before;
+  logic            irq_seen;
 
   // Statistics
-  int unsigned            timer_sets;
-  int unsigned            irq_rises;
-  int unsigned            status_reads;
-  int unsigned            timer_reads;
-  int unsigned            prod_reads;
-  int unsigned            records_passed;
+  int unsigned     timer_sets;
+  int unsigned     irq_rises;
+  int unsigned     status_reads;
+  int unsigned     timer_reads;
+  int unsigned     prod_reads;
+  int unsigned     records_passed;
 
   function automatic int unsigned cpl_size();
     return 1 << cpl_log2;
@@ -356,11 +356,11 @@ module ptd_irq_checker
   // One cycle of the reference
   // ===========================================================================
   function automatic void step();
-    logic [2:0] clear = '0;
-    bit         cons_written = 1'b0;
-    logic       timer_before = status[1];
-    reg_half_t  aw_half;
-    reg_half_t  w_half;
+    logic      [2:0] clear = '0;
+    bit              cons_written = 1'b0;
+    logic            timer_before = status[1];
+    reg_half_t       aw_half;
+    reg_half_t       w_half;
 
     // CPL_PROD, register writes and CPL_ERR.VALID of this cycle
     while (passes.size() != 0 && passes[0].due <= now) begin
@@ -421,12 +421,9 @@ module ptd_irq_checker
     while (aw_halves.size() != 0 && w_halves.size() != 0) begin
       aw_half = aw_halves.pop_front();
       w_half  = w_halves.pop_front();
-      reg_writes.push_back('{
-          due: (aw_half.cycle > w_half.cycle ? aw_half.cycle : w_half.cycle) + WRITE_LATENCY,
-          addr: aw_half.addr,
-          data: w_half.data,
-          strb: w_half.strb
-      });
+      reg_writes.push_back(
+          '{due: (aw_half.cycle > w_half.cycle ? aw_half.cycle : w_half.cycle) + WRITE_LATENCY,
+          addr: aw_half.addr, data: w_half.data, strb: w_half.strb});
     end
 
     // A write issued in the cycle of a failed response is one of the stale ones
@@ -468,9 +465,8 @@ module ptd_irq_checker
     if (irq !== irq_expected && !report_due) begin
       report_due = 1'b1;
       report_cycle = cycle + REPORT_DELAY;
-      report_text = $sformatf(
-          "irq %0d at cycle %0d, reference %0d; %s", irq, cycle, irq_expected, state_text()
-      );
+      report_text = $sformatf("irq %0d at cycle %0d, reference %0d; %s", irq, cycle, irq_expected,
+                              state_text());
     end
     if (report_due && cycle >= report_cycle) fail(report_text);
   endfunction
@@ -481,15 +477,13 @@ module ptd_irq_checker
       if (s_axil_rdata[1]) timer_reads++;
       if (s_axil_rdata != 32'(read.status)) begin
         fail($sformatf(
-             "IRQ_STATUS read %08h, reference %01h; %s", s_axil_rdata, read.status, state_text()
-             ));
+             "IRQ_STATUS read %08h, reference %01h; %s", s_axil_rdata, read.status, state_text()));
       end
     end else if (read.addr == R_CPL_PROD) begin
       prod_reads++;
       if (s_axil_rdata != read.prod) begin
         fail($sformatf(
-             "CPL_PROD read %08h, reference %0d; %s", s_axil_rdata, read.prod, state_text()
-             ));
+             "CPL_PROD read %08h, reference %0d; %s", s_axil_rdata, read.prod, state_text()));
       end
     end
   endfunction
