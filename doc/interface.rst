@@ -94,20 +94,45 @@ Several transfers of one ID can be outstanding at once. Bursts of one ID are
 issued in the order of the transfers they belong to, and the bursts of one
 transfer in address order.
 
-An SLVERR or DECERR response ends the transfer it belongs to and no other. No
-further burst of that transfer is issued. Its read bursts that were already
+The HARQ read of a combining job is two transfers, because combining walks
+the circular buffer from K0 (section 8.3). The first reads the Ncb - P bytes
+at HARQ_ADDR + P and the second the P bytes at HARQ_ADDR. The second is left
+out when P is 0. Each is split into bursts like any other buffer, so the last
+beat of the second transfer can be the first beat of the first. P is the
+first position of the decoder sub-window (section 9.4) that holds K0, as given
+in the table below. In it, step x lies in window w = floor(x / S), and
+u(x) = wS + 32 floor((x - wS) / 32) is the first step of its sub-window.
+
+==========================  ==============================================
+K0                          P
+==========================  ==============================================
+K0 < K                      u(K0)
+K <= K0 < K + 2m            K
+K + 2m <= K0 < 3K + 2m      K + 2m + 2 u(x), x = floor((K0 - K - 2m) / 2)
+3K + 2m <= K0               3K + 2m
+==========================  ==============================================
+
+An SLVERR or DECERR response ends the transfer it belongs to and no other. A
+burst counts as requested in the first cycle its ARVALID or AWVALID is
+asserted. At most one burst of the failed transfer is requested after the
+cycle in which the error response is accepted (a B response or R beat with
+both valid and ready high), because the block's address queue can already hold
+it. No other burst of that transfer follows. Its read bursts that were already
 issued are accepted to their last beat and their data is discarded. Its write
-bursts that were already issued carry all their W beats, and the bytes of
-such a burst are written when the burst itself succeeds. Bytes that no issued
-burst covers are not written. Later transfers of the same ID and transfers of
-other IDs complete normally. A later read transfer of the same ID can be
-issued while bursts of the failed one are outstanding. If the error arrives
-before the last burst of a failed write transfer has been issued, later write
-transfers of the same ID start only after every issued burst of the failed
-one has its response. What the error does to the job is given in section 12.
+bursts that were already issued carry all their W beats, and the bytes of such
+a burst are written when the burst itself succeeds. Bytes that no issued burst
+covers are not written. Later transfers of the same ID and transfers of other
+IDs complete normally. A later read transfer of the same ID can be issued
+while bursts of the failed one are outstanding. If the error arrives before
+the last burst of a failed write transfer has been issued, later write
+transfers of the same ID start only after every issued burst of the failed one
+has its response. What the error does to the job is given in section 12.
 
 Each client of the manager has its own ID, listed in the table below.
 Responses must return in order within one ID and can be reordered across IDs.
+The encoder reads the interleaver table of a table-mode encode job on its own
+ID 4, directly after that job's input read, because encode jobs do not use
+the table RAM of the decoder.
 
 ===  =================================  ================================
 ID   Read client                        Write client
@@ -115,8 +140,8 @@ ID   Read client                        Write client
 0    Descriptor fetch                   HARQ write-back
 1    Input LLRs                         Hard decisions
 2    HARQ read                          Soft output
-3    Interleaver table                  Completion records
-4    Encoder input                      Encoder output
+3    Interleaver table of decode jobs   Completion records
+4    Encoder input and table            Encoder output
 ===  =================================  ================================
 
 3. Registers
