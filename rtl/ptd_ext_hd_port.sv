@@ -41,6 +41,11 @@ module ptd_ext_hd_port
   logic [EXT_SUBBANKS-1:0]                 slice_valid;
   logic [EXT_SUBBANKS-1:0]                 slice_valid_q;
   logic [EXT_SUBBANKS-1:0][     PAIRS-1:0] slice_word;
+  logic [EXT_SUBBANKS-1:0][     PAIRS-1:0] slice_data;
+  logic [EXT_SUBBANKS-1:0]                 bypass;
+  logic [EXT_SUBBANKS-1:0]                 bypass_q;
+  logic [EXT_SUBBANKS-1:0][           4:0] bypass_bit_q;
+  logic [EXT_SUBBANKS-1:0]                 bypass_hd_q;
   logic [   EXT_BANKS-1:0][     PAIRS-1:0] in_bank;
   logic [       PAIRS-1:0]                 in_block;
   logic [       PAIRS-1:0]                 in_block_q;
@@ -60,6 +65,7 @@ module ptd_ext_hd_port
       group          = GROUP_W'(word) - start[s/2][PAIR_W-1:PAIR_IDX];
       slice_valid[s] = group < GROUP_W'(HD_GROUPS);
       slice_addr[s]  = {set, group[HD_GRP_W-1:0]};
+      bypass[s]      = wr_en[s] && {wr_set, wr_group[s]} == slice_addr[s];
     end
   end
 
@@ -77,6 +83,25 @@ module ptd_ext_hd_port
         .raddr(slice_addr[s]),
         .rdata(slice_word[s])
     );
+  end
+
+  // Write bypass
+  // The writes arrive a cycle late from the store's register, so a read in
+  // the cycle of a write to its row takes the new bit from the bypass. A read
+  // then sees every decision written up to the cycle before it.
+  always_ff @(posedge clk) begin
+    if (re) begin
+      bypass_q     <= bypass;
+      bypass_bit_q <= wr_bit;
+      bypass_hd_q  <= wr_hd;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < EXT_SUBBANKS; s++) begin
+      slice_data[s] = slice_word[s];
+      if (bypass_q[s]) slice_data[s][bypass_bit_q[s]] = bypass_hd_q[s];
+    end
   end
 
   // ===========================================================================
@@ -126,7 +151,7 @@ module ptd_ext_hd_port
     for (int i = 0; i < PAIRS; i++) begin
       for (int parity = 0; parity < 2; parity++) begin
         data[2*i+parity] = in_block_q[i] && slice_valid_q[2*pair_bank_q[i]+parity] &&
-            slice_word[2*pair_bank_q[i]+parity][i];
+            slice_data[2*pair_bank_q[i]+parity][i];
       end
     end
   end

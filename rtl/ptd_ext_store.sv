@@ -88,15 +88,42 @@ module ptd_ext_store
     return HD_GRP_W'(pair_group - start_group);
   endfunction
 
+  // Decision write register
+  // Each decision bit drives a column of every macro of its slice in both
+  // copies, so the write is taken a cycle late from one flop. The ports
+  // bypass the late write to a read of the same row.
+  logic [EXT_SUBBANKS-1:0]               hd_wr_en;
+  logic                                  hd_wr_set;
+  logic [EXT_SUBBANKS-1:0][HD_GRP_W-1:0] hd_wr_group;
+  logic [EXT_SUBBANKS-1:0][HD_BIT_W-1:0] hd_wr_bit;
+  logic [EXT_SUBBANKS-1:0]               hd_wr_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hd_wr_en <= '0;
+    end else begin
+      hd_wr_en <= banks.wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_any) begin
+      hd_wr_set   <= banks.wr_set;
+      hd_wr_group <= hd_group_of;
+      hd_wr_bit   <= hd_bit_of;
+      hd_wr_value <= hd_value;
+    end
+  end
+
   ptd_ext_hd_port #(
       .HD_GROUPS(HD_GROUPS)
   ) u_crc_port (
       .clk      (clk),
-      .wr_en    (banks.wr_en),
-      .wr_set   (banks.wr_set),
-      .wr_group (hd_group_of),
-      .wr_bit   (hd_bit_of),
-      .wr_hd    (hd_value),
+      .wr_en    (hd_wr_en),
+      .wr_set   (hd_wr_set),
+      .wr_group (hd_wr_group),
+      .wr_bit   (hd_wr_bit),
+      .wr_hd    (hd_wr_value),
       .set_k    (set_k),
       .set_start(set_start),
       .re       (crc_rd.re),
@@ -109,11 +136,11 @@ module ptd_ext_store
       .HD_GROUPS(HD_GROUPS)
   ) u_out_port (
       .clk      (clk),
-      .wr_en    (banks.wr_en),
-      .wr_set   (banks.wr_set),
-      .wr_group (hd_group_of),
-      .wr_bit   (hd_bit_of),
-      .wr_hd    (hd_value),
+      .wr_en    (hd_wr_en),
+      .wr_set   (hd_wr_set),
+      .wr_group (hd_wr_group),
+      .wr_bit   (hd_wr_bit),
+      .wr_hd    (hd_wr_value),
       .set_k    (set_k),
       .set_start(set_start),
       .re       (out_rd.re),

@@ -22,8 +22,10 @@ module ptd_ext_store_chk
 
     // hard-decision ports
     input logic              crc_re,
+    input logic              crc_set,
     input logic [WORD_W-1:0] crc_word,
     input logic              out_re,
+    input logic              out_set,
     input logic [WORD_W-1:0] out_word,
 
     // soft stream
@@ -78,6 +80,23 @@ module ptd_ext_store_chk
   a_out_word :
   assert property (out_re |-> out_word < WORD_W'(HD_WORDS))
   else $error("FAIL: output read of word %0d", out_word);
+
+  // A read in the cycle of a write into the same set would return the old
+  // decision, so the readers never overlap a half-iteration that writes it
+  logic [1:0] set_writing;
+
+  always_comb begin
+    set_writing = '0;
+    if (wr_en != '0) set_writing[wr_set] = 1'b1;
+  end
+
+  a_crc_after_write :
+  assert property (crc_re |-> !set_writing[crc_set])
+  else $error("FAIL: CRC read of set %0d during a write into it", crc_set);
+
+  a_out_after_write :
+  assert property (out_re |-> !set_writing[out_set])
+  else $error("FAIL: output read of set %0d during a write into it", out_set);
 
   // ===========================================================================
   // Soft stream
@@ -138,8 +157,10 @@ bind ptd_ext_store ptd_ext_store_chk #(
     .k         (banks.k),
     .bank_start(banks.bank_start),
     .crc_re    (crc_rd.re),
+    .crc_set   (crc_rd.set),
     .crc_word  (crc_rd.word),
     .out_re    (out_rd.re),
+    .out_set   (out_rd.set),
     .out_word  (out_rd.word),
     .soft_start(soft_rd.start),
     .soft_set  (soft_rd.set),
