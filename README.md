@@ -136,6 +136,7 @@ The results below were measured by the make target named in each row.
 | Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 364 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Layout of `ptd_csr` (2,136 cells), 450 MHz, WC and BC | 2,467 of 2,467 nets routed, 0 DRC, setup +667.3 / +1,160.3 ps, hold +19.1 / +48.8 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` (15 min, 2.4 GB) |
 | Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,135 of 13,135 nets routed, 0 DRC, setup +975.9 / +1,258.6 ps, hold +19.9 / +49.6 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` (58 min, 4.7 GB) |
+| Layout of `ptd_agu` without the table (21,424 cells), 450 MHz, WC and BC | 24,127 of 24,127 nets routed, 0 DRC, setup +793.2 / +1,171.2 ps, hold +39.4 / +41.0 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_agu_core_flat` (86 min, 8.1 GB) |
 | Layout of the `ptd_derm` byte window (14,719 cells, stands for the input and HARQ windows), 450 MHz, WC and BC | 14,601 of 14,601 nets routed, 0 DRC, setup +942.2 / +1,268.7 ps, hold +43.2 / +51.7 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_derm_bytes_flat` (61 min) |
 | Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core 62,716 (+678.2), output 31,831 (+623.0) | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of `ptd_ext_store` with the hard-decision sets in macros, 450 MHz, WC | 39,423 cells (3,559 flops, 176 macros), 30,978 um2, worst setup +871.6 ps | no negative slack | `make -C syn synth DESIGN_NAME=ptd_ext_store_flat` |
@@ -222,20 +223,35 @@ The results below were measured by the make target named in each row.
   needs about 14 GB. `make test-gl-top` has not run: Verilator needs more
   than 9.7 GB for the 1.25 million-cell netlist, more than was free beside
   the layouts.
-* `make pnr` has finished for `ptd_csr` and `ptd_output` only, both with the
-  earlier SDC. The SDC now takes port delays from a virtual clock that
-  carries 300 ps of clock-tree insertion delay, because without it the SISO
-  array glue (37,386 cells) failed clock-tree synthesis on 5,229 hold
-  endpoints (worst -208 ps) and the job queue kept 18 hold violations (worst
-  -13.4 ps). Neither unit has been laid out with the new SDC. `ptd_iter_ctrl`
-  was stopped a second time in detailed routing (iteration 0 at 90 % with
-  2,552 violations and 7.1 GB, setup +795.6 ps after global routing), and
-  `ptd_job_queue` a third time at the start of detailed routing, both to
-  free memory for the other work. `ptd_derm` (102,762 cells), `ptd_dma`
-  (105,510) and `ptd_encoder` (131,842) are too large to lay out whole here
-  and have no split into sub-units yet. `ptd_agu` (as `ptd_agu_core` and
-  `ptd_agu_table`), `ptd_perm_net`, `ptd_llr_store`, `ptd_ext_store` and
-  `ptd_siso_engine` have not been laid out.
+* `make pnr` has finished clean for `ptd_csr`, `ptd_output`, `ptd_agu`
+  without its table and the byte window of `ptd_derm`, all with the current
+  SDC. The other units miss or have not run:
+  - `ptd_job_queue` was stopped a fourth time, now with the current SDC:
+    detailed routing grew to 12.5 GB at 20 % of its first iteration (4
+    threads) with global routing clean (18.5 % of resources, no overflow).
+    Its best figure is from the earlier SDC, 18 hold violations (worst
+    -13.4 ps) after clock-tree synthesis. Detailed routing here needs more
+    memory than this machine leaves beside other work.
+  - `ptd_llr_store` failed power-grid insertion (a channel between macros too
+    narrow for the straps) with a 2 um macro halo. With the 5 um halo now in
+    `syn/config.mk` it passed the power grid, and global placement was stopped
+    at iteration 1,450 (overflow 0.49) to free the machine.
+  - The body of `ptd_derm` (19,404 cells) failed clock-tree synthesis: hold
+    repair reached the buffer limit after 4,679 buffers with the worst hold
+    slack at -153 ps, on row-queue flops loaded from ports that come from the
+    expander piece. The 300 ps clock latency of the SDC's virtual clock does
+    not match this piece's clock tree.
+  - `ptd_iter_ctrl` (two earlier stops in detailed routing) and the SISO
+    array glue (clock-tree hold failure with the earlier SDC) were not run
+    again.
+  - Not yet laid out: `ptd_agu_table`, `ptd_siso_engine`, `ptd_perm_net`,
+    `ptd_ext_store` and the other pieces of `ptd_derm`, `ptd_dma` and
+    `ptd_encoder`. The encoder core piece is 62,716 cells, most of it
+    `ptd_enc_lanes`, which no module boundary divides, and the `ptd_derm`
+    expander piece fails setup by 161.9 ps at synthesis on a path from port
+    to port that is register to register inside `ptd_derm`. Pieces made by
+    `syn/cut.tcl` have only been synthesized and, for the `ptd_derm` body,
+    taken through clock-tree synthesis.
 * Apart from the written exceptions, no storage of `ptd_dma` or
   `ptd_encoder` holds more than 4,096 bits in flops (read from the RTL and
   the register list of `make -C syn units`). The largest are the W queue of
