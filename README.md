@@ -125,7 +125,7 @@ The results below were measured by the make target named in each row.
 | Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options, on the tree before the DMA error-reaction change | every frame | `make frames` |
 | Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds | 33 of 33 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | AXI4 manager rules of section 2.4 on every top-level run (client IDs, burst lengths and splits, transfer order per ID, write strobes, stop after an error, HARQ read after write-back), with a memory that reorders responses across IDs, interleaves read data and stalls every channel | every run passes the checker, including 9 runs with the widest memory freedom (`axi_free_*`) | every run | `make test-top` |
-| Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs | see known issues | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`) |
+| Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6 | 11 of 11 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.286 +/- 0.009 dB (fixed 0.822 dB, float 0.536 dB, 2,000 to 4,000 frames a point) | <= 0.3 dB with gap + 2 sd | `make accuracy` (about 2 hours on 3 processes) |
 | Line, branch and cover-point coverage of `rtl/*.sv` | 97.46 % of lines (920 of 944 points), 98.20 % of branches (1,696 of 1,727), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
@@ -182,16 +182,11 @@ The results below were measured by the make target named in each row.
   start at zero. The wiring between the fetch and completion parts inside
   `ptd_job_queue` and the interrupt unit are checked only in simulation by
   `ptd_jq_order_chk`.
-* The interrupt reference (`+irq_ref`) was written while section 6 gave no
-  latencies and expects CPL_PROD to pass a record in the cycle after its
-  completion write response. The block takes 4 cycles, passes one record
-  per cycle and sets COUNT, TIMER and ERROR one cycle after their condition,
-  which section 6 of the specification now states. Until the reference
-  follows that table, nine runs (`stream_timer_mix`, `stream_timer_faults`,
-  `stream_timer_cpl_err`, `stream_timer_faults_min`, `irq_*_ref`) are listed
-  in `dv/tests/known_fail.txt`, and `stream_timer_tiny` and
-  `stream_timer_min` pass only with `+cpl_delay=5`, a waiver of that
-  latency. The memory model of the testbench does not check that bursts of
+* The interrupt reference (`+irq_ref`) is exercised by 11 runs. A completion
+  write cut at 32 beats or a 4 KiB boundary and two writes that happen to
+  meet at such a boundary look the same at the ports, and the reference
+  takes them as one write. The specification does not separate the two
+  cases. The memory model of the testbench does not check that bursts of
   one ID keep transfer order.
 * The specification does not give a bound on a descriptor read that is
   issued after ENABLE is cleared (software waits for ACTIVE), nor the
@@ -205,10 +200,11 @@ The results below were measured by the make target named in each row.
   masked macro, so one output bit of the permutation network's 15-level
   write mux drives 67 macro pins (335 fF) with no buffer, and that one gate
   takes 2,159 ps. Before the hard-decision sets moved into macros the worst
-  slack was +514.5 ps. The fix is a register on the hard-decision write in
-  `ptd_ext_hd_port`, after a check that no reader sees the extra cycle. It
-  has not been made. The figures are from the tree before the DMA
-  error-reaction change. The slang front end gives every instance its own
+  slack was +514.5 ps. The hard-decision write now passes a register in
+  `ptd_ext_store`, with a bypass so that a read still sees every earlier
+  write, but the top has not been synthesized again with it. The figures
+  are from the tree before that register and the DMA error-reaction
+  change. The slang front end gives every instance its own
   module, so the eight engines are mapped eight times, which is most of the
   2 h 22 min.
 * `make test-gl-reset` fails on the netlist of the earlier synthesis
