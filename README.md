@@ -40,9 +40,10 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 
 The test command is `make -j4 ci`, which runs lint, test, elab, coverage,
 formal and mutants. `.ci/run` installs what is missing and calls it. On a
-clean clone with an empty HOME it took 1,428 seconds on this 8-core
-machine (`.ci/run`). Of that, `make test` with coverage took 1,063 seconds
-and `make mutants` 364 seconds at four jobs.
+clean clone with an empty HOME it took 1,292 seconds on this 8-core
+machine (`.ci/run`). Of that, `make test` with coverage took 916 seconds
+and `make mutants` 375 seconds at four jobs. 149 of the 150 top-level runs
+pass and `throughput_harq` is the one known failure.
 
 | Target | What it runs |
 | --- | --- |
@@ -127,13 +128,13 @@ The results below were measured by the make target named in each row.
 | AXI4 manager rules of section 2.4 on every top-level run (client IDs, burst lengths and splits, transfer order per ID, write strobes, stop after an error, HARQ read after write-back), with a memory that reorders responses across IDs, interleaves read data and stalls every channel | every run passes the checker, including 9 runs with the widest memory freedom (`axi_free_*`) | every run | `make test-top` |
 | Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6 | 11 of 11 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.286 +/- 0.009 dB (fixed 0.822 dB, float 0.536 dB, 2,000 to 4,000 frames a point) | <= 0.3 dB with gap + 2 sd | `make accuracy` (about 2 hours on 3 processes) |
-| Line, branch and cover-point coverage of `rtl/*.sv` | 97.46 % of lines (920 of 944 points), 98.20 % of branches (1,696 of 1,727), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
+| Line, branch and cover-point coverage of `rtl/*.sv` | 97.47 % of lines (925 of 949 points), 98.21 % of branches (1,704 of 1,735), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, bounded (abc bmc3): depth 24 on rings of 2 (first token of each ring), depth 19 on rings of 2 and 4 (reads and CONS only) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | `make formal` run time, 20 tasks four at a time | longest task 125 s (`fetch2`) | | `make formal` in `.ci/run` |
-| Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 364 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
+| Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 375 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Layout of `ptd_csr` (2,136 cells), 450 MHz, WC and BC | 2,467 of 2,467 nets routed, 0 DRC, setup +667.3 / +1,160.3 ps, hold +19.1 / +48.8 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` (15 min, 2.4 GB) |
 | Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,135 of 13,135 nets routed, 0 DRC, setup +975.9 / +1,258.6 ps, hold +19.9 / +49.6 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` (58 min, 4.7 GB) |
 | Layout of `ptd_agu` without the table (21,424 cells), 450 MHz, WC and BC | 24,127 of 24,127 nets routed, 0 DRC, setup +793.2 / +1,171.2 ps, hold +39.4 / +41.0 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_agu_core_flat` (86 min, 8.1 GB) |
