@@ -99,12 +99,12 @@ an 8-core machine.
 ==================================  ==================================  ==============
 Quantity                            Result                              Target
 ==================================  ==================================  ==============
-Line coverage                       920 of 944 points, 97.46%           at least 90%
-Branch coverage                     1,696 of 1,727 points, 98.20%       at least 90%
+Line coverage                       925 of 949 points, 97.47%           at least 90%
+Branch coverage                     1,704 of 1,735 points, 98.21%       at least 90%
 Cover points hit                    89 of 89                            all
 Excluded points                     0
-Runs with data                      206
-make test with coverage             1,063 s
+Runs with data                      227
+make test with coverage             916 s
 ==================================  ==================================  ==============
 
 3. Cover points
