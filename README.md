@@ -123,7 +123,7 @@ The results below were measured by the make target named in each row.
 | Descriptor check latency | at most 30 cycles | < 97 (three encode-ring checkers at 33.2 cycles per job) | `make test-jq` |
 | DMA read rates alone, 200-cycle memory: input LLRs, HARQ read, both together | 0.98, 0.98 and 0.97 beats per cycle | one beat per cycle | `make test-dma` |
 | DMA write rates alone, 200-cycle memory | 0.88 (completion records) to 1.00 beats per cycle | | `make test-dma` |
-| Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options, on the tree before the DMA error-reaction change | every frame | `make frames` |
+| Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options | every frame | `make frames` |
 | Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds | 33 of 33 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | AXI4 manager rules of section 2.4 on every top-level run (client IDs, burst lengths and splits, transfer order per ID, write strobes, stop after an error, HARQ read after write-back), with a memory that reorders responses across IDs, interleaves read data and stalls every channel | every run passes the checker, including 9 runs with the widest memory freedom (`axi_free_*`) | every run | `make test-top` |
 | Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6 | 11 of 11 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`) |
@@ -171,8 +171,6 @@ The results below were measured by the make target named in each row.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
-* `make frames` (200 frames) was last run on the tree before the DMA
-  error-reaction change. Frames 0 to 23 run in `make test`.
 * The job-queue fetch proof is bounded and shallow. With a free environment
   the run time of abc bmc3 doubles with every step past step 18, so depth 24
   reaches only the first job token of each ring and depth 19 on rings of 4
