@@ -23,6 +23,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# Flops with a separate reset gate, so that the netlist leaves reset with
+# known state in a simulation from X
+export DFF_MAP_FILE       = $(PTD_ROOT)/syn/dff_map.v
+
 # The whole top keeps its hierarchy for the per-unit breakdown
 ifeq ($(DESIGN_NAME),ptd_top)
 export SYNTH_HIERARCHICAL = 1
