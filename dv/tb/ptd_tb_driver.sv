@@ -34,6 +34,7 @@ module ptd_tb_driver
   bit              doorbell_seen;
   longint unsigned first_doorbell;
   longint unsigned decode_bits;
+  longint unsigned decode_job_bits[    $];
   longint unsigned encode_bits    [    $];
 
   function automatic void reset_view();
@@ -52,6 +53,7 @@ module ptd_tb_driver
     consumed      = 0;
     doorbell_seen = 1'b0;
     decode_bits   = 0;
+    decode_job_bits.delete();
     encode_bits.delete();
   endfunction
 
@@ -141,7 +143,10 @@ module ptd_tb_driver
     desc_bits_t  desc;
     while (index != new_prod) begin
       desc = u_mem.mem.read_desc(ring_base[ring] + longint'(index) * DESC_BYTES);
-      if (ring == 0) decode_bits += longint'(desc[8*'h04+8+:13]);
+      if (ring == 0) begin
+        decode_bits += longint'(desc[8*'h04+8+:13]);
+        decode_job_bits.push_back(longint'(desc[8*'h04+8+:13]));
+      end
       if (ring == 1) encode_bits.push_back(longint'(desc[8*'h10+:16]));
       index = (index + 1) % ring_size(ring);
     end
@@ -344,14 +349,17 @@ module ptd_tb_driver
     end
   endtask
 
-  // Encode output bits per cycle from the write response that carries the
-  // fourth completion record to the one that carries the last, over the jobs
-  // of the records in between. Each record is one beat, and records are
-  // written in ring order, so the beats of the responses count them off. Only
-  // encode cases without record errors are timed this way.
-  function automatic void steady_window(output longint unsigned cycles,
+  // Bits per cycle from the write response that carries completion record
+  // first_record (counted from 1) to the one that carries the last, over the
+  // jobs of the records after the first. Each record is one beat, and the
+  // records of one ring are written in ring order, so the beats of the
+  // responses count them off. Only streams of one ring without record errors
+  // are timed this way.
+  function automatic void steady_window(input int unsigned first_record,
+                                        output longint unsigned cycles,
                                         output longint unsigned bits);
     longint unsigned done_at [$];
+    longint unsigned job_bits[$];
     int unsigned     records;
     for (int n = 0; n < u_mem.b_log[WID_CPL].size(); n++) begin
       repeat (u_mem.b_log[WID_CPL][n].beats) done_at.push_back(u_mem.b_log[WID_CPL][n].when);
@@ -359,16 +367,23 @@ module ptd_tb_driver
     records = done_at.size();
     cycles  = 0;
     bits    = 0;
-    if (records < 5 || records != encode_bits.size()) begin
+    if (decode_job_bits.size() != 0 && encode_bits.size() != 0) begin
+      fail("steady window needs the jobs of one ring");
+      return;
+    end
+    if (decode_job_bits.size() != 0) job_bits = decode_job_bits;
+    else job_bits = encode_bits;
+    if (first_record == 0 || records <= first_record || records != job_bits.size()) begin
       fail($sformatf(
-           "steady window needs one record per encode job: %0d records, %0d jobs",
+           "no steady window from record %0d: %0d records, %0d jobs",
+           first_record,
            records,
-           encode_bits.size()
+           job_bits.size()
            ));
       return;
     end
-    cycles = done_at[records-1] - done_at[3];
-    for (int n = 4; n < records; n++) bits += encode_bits[n];
+    cycles = done_at[records-1] - done_at[first_record-1];
+    for (int n = first_record; n < records; n++) bits += job_bits[n];
   endfunction
 
   // Prints the performance line and checks the limits given by plusargs
@@ -379,8 +394,11 @@ module ptd_tb_driver
     real             rate;
     real             min_rate;
     longint unsigned max_cycles;
+    int unsigned     first_record;
     if (!doorbell_seen || last_b <= first_doorbell) fail("no doorbell or no completion to time");
-    if ($test$plusargs("perf_steady")) steady_window(cycles, bits);
+    if ($value$plusargs("perf_from_record=%d", first_record)) begin
+      steady_window(first_record, cycles, bits);
+    end
     if (cycles == 0) fail("empty performance window");
     rate = real'(bits) / real'(cycles);
     $display("PERF %s cycles=%0d bits=%0d bits_per_cycle=%0.3f", test_name, cycles, bits, rate);
