@@ -218,8 +218,9 @@ the same way before it was built. The faults found are listed below.
        The run keeps its floor of 1.11 and stays in the known issues while it
        misses. A steady-state figure is reported beside it, never instead.
        With the first write-back overlapped (R21) the run gives 1.107 bits
-       per cycle (``make test-top``).
-     - Top-level run ``throughput_harq``.
+       per cycle (``make test-top``). In steady state, from the second
+       record of eight, a combining stream gives 1.230 (``stream_harq``).
+     - Top-level runs ``throughput_harq`` and ``stream_harq``.
    * - R14
      - A completion transfer of eight records split at a memory boundary
        fails in its second burst after records 0 to 3 have landed with the

@@ -418,3 +418,33 @@ token properties. Given 28 minutes on the completion ring of four, it proved
 every property but ``a_record_order`` and ``a_record_phase``. The liveness checks fail on a drain bound that is too short
 (planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
 completion), so they are not vacuous.
+
+7. Performance runs
+===================
+
+The decode rate runs are in the Performance section of
+``dv/tests/top_tests.txt``. Each is a model case, so every output is also
+checked bit for bit against the model. The memory answers every read and
+write after exactly 200 cycles, in order and without stalls. Every job has
+K = 6,144, rate 1/3, eight windows and six iterations with early stop off. A
+run fails below 1.11 decoded bits per cycle (``+perf_min_rate``).
+
+The window closes at the write response that carries the last completion
+record. It opens at the first doorbell, or with ``+perf_from_record=N`` at the
+write response that carries record N, counted from 1. The bits counted are
+those of the jobs whose records are written inside the window. The runs are
+listed below, and their results are in the README (Measured results).
+
+=====================  ====  ================  ===========================
+Run                    Jobs  HARQ              Window
+=====================  ====  ================  ===========================
+``throughput``         4     none              first doorbell to record 4
+``throughput_harq``    4     combine, each     first doorbell to record 4
+``stream_plain``       8     none              record 2 to record 8
+``stream_harq``        8     combine, each     record 2 to record 8
+=====================  ====  ================  ===========================
+
+In the combining runs each job has a HARQ buffer of its own, preloaded with
+an earlier transmission. In ``make test-top`` each steady-state run takes 11
+to 13 s of simulation wall time, and the model takes about 5 s to write its
+case.

@@ -110,6 +110,8 @@ The results below were measured by the make target named in each row.
 | --- | --- | --- | --- |
 | Decode throughput, K = 6,144, rate 1/3, 6 iterations, 4 jobs, 200-cycle memory | 1.138 bits per cycle (21,591 cycles) | >= 1.11 | `make test-top` (`throughput`) |
 | Decode throughput as above, every job combining with its HARQ buffer | 1.107 bits per cycle (22,196 cycles) | >= 1.11 | `make test-top` (`throughput_harq`, known failure) |
+| Decode stream in steady state, 8 jobs as above, from the write response of record 2 to that of record 8 (6 jobs) | 1.230 bits per cycle (29,976 cycles) | >= 1.11 | `make test-top` (`stream_plain`) |
+| Decode stream in steady state as above, every job combining with its HARQ buffer | 1.230 bits per cycle (29,971 cycles) | >= 1.11 | `make test-top` (`stream_harq`) |
 | Latency, K = 40, 8 iterations, 100-cycle memory, doorbell to record | 938 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
 | Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.092 bits per cycle (27,799 cycles) | none | `make test-top` (`stream_k40`) |
 | Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
@@ -155,8 +157,11 @@ The results below were measured by the make target named in each row.
   check takes at most 30 cycles and its two reads start together. Splitting
   the hard-decision write into smaller bursts would save about 19 cycles,
   which the burst rule of the specification (section 2.4) does not allow and
-  which would not close the gap. No steady-state figure of a combining
-  stream is measured.
+  which would not close the gap. In steady state a combining stream
+  reaches 1.230 bits per cycle, the same as a stream without HARQ
+  (`stream_harq`, `stream_plain`). There the decode sets the pace. Each job
+  takes about 4,996 cycles, 4 more than its twelve half-iterations of
+  K/(2M) + 32 cycles.
 * The accuracy target is shown only at one standard deviation: 0.286 +/-
   0.009 dB, so `make accuracy` reports FAIL under its rule of gap plus two
   standard deviations. Two settings were tried (a flat scale of 12/16 gave
