@@ -75,3 +75,11 @@ ifneq ($(filter $(DESIGN_NAME),$(PTD_WIDE_UNITS)),)
 export CORE_UTILIZATION = 15
 export PLACE_DENSITY    = 0.45
 endif
+
+# The channel store is nearly all macro area with a few thousand cells along
+# 256-bit buses. Routability-driven placement keeps inflating those cells and
+# its overflow stalls near 0.4, so this unit is placed without it and global
+# routing judges the congestion.
+ifeq ($(DESIGN_NAME),ptd_llr_store_flat)
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
