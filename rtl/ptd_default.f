@@ -49,6 +49,7 @@ rtl/ptd_enc_lanes.sv
 rtl/ptd_enc_load.sv
 rtl/ptd_enc_prep.sv
 rtl/ptd_enc_rsc.sv
+rtl/ptd_enc_seen.sv
 rtl/ptd_enc_write.sv
 rtl/ptd_encoder.sv
 rtl/ptd_ext_hd_port.sv

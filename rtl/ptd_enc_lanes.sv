@@ -61,8 +61,6 @@ module ptd_enc_lanes
     output logic       tbl_bad
 );
 
-  localparam int unsigned SEEN_ROWS = K_MAX / IN_BANKS;
-  localparam int unsigned SEEN_ROW_W = $clog2(SEEN_ROWS);
   localparam int unsigned KEY_W = IN_BANK_W + 1;
 
   function automatic k_t mod_add(input k_t a, input k_t b, input k_t modulus);
@@ -364,12 +362,11 @@ module ptd_enc_lanes
   // ===========================================================================
   // Table check
   // ===========================================================================
-  // Value v is bit v/8 of seen bank v mod 8. Both copies can grant one lane
-  // in a bank in one cycle, so a bank takes two marks per cycle.
-  logic [ IN_BANKS-1:0][SEEN_ROWS-1:0]                 seen;
-  logic [IN_COPIES-1:0][ IN_BANKS-1:0]                 mark_q;
-  logic [IN_COPIES-1:0][ IN_BANKS-1:0][SEEN_ROW_W-1:0] mark_row_q;
-  logic                                                repeat_found;
+  // The marks leave here registered, so that each part of the map can be laid
+  // out on its own
+  logic [ IN_COPIES-1:0][IN_BANKS-1:0]                 mark_q;
+  logic [ IN_COPIES-1:0][IN_BANKS-1:0][SEEN_ROW_W-1:0] mark_row_q;
+  logic [SEEN_PARTS-1:0]                               repeated;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -387,28 +384,23 @@ module ptd_enc_lanes
     end
   end
 
-  always_comb begin
-    repeat_found = 1'b0;
-    for (int bank = 0; bank < IN_BANKS; bank++) begin
-      if (mark_q[0][bank] && seen[bank][mark_row_q[0][bank]]) repeat_found = 1'b1;
-      if (mark_q[1][bank] && seen[bank][mark_row_q[1][bank]]) repeat_found = 1'b1;
-      if (mark_q[0][bank] && mark_q[1][bank] && mark_row_q[0][bank] == mark_row_q[1][bank]) begin
-        repeat_found = 1'b1;
-      end
-    end
-  end
+  for (genvar part = 0; part < SEEN_PARTS; part++) begin : g_seen
+    logic [IN_COPIES-1:0][SEEN_BANKS-1:0]                 part_mark;
+    logic [IN_COPIES-1:0][SEEN_BANKS-1:0][SEEN_ROW_W-1:0] part_row;
 
-  // The map has no reset because start clears it together with mark_q
-  always_ff @(posedge clk) begin
-    if (start) begin
-      seen <= '0;
-    end else begin
-      for (int copy = 0; copy < IN_COPIES; copy++) begin
-        for (int bank = 0; bank < IN_BANKS; bank++) begin
-          if (mark_q[copy][bank]) seen[bank][mark_row_q[copy][bank]] <= 1'b1;
-        end
-      end
+    for (genvar copy = 0; copy < IN_COPIES; copy++) begin : g_copy
+      assign part_mark[copy] = mark_q[copy][part*SEEN_BANKS+:SEEN_BANKS];
+      assign part_row[copy]  = mark_row_q[copy][part*SEEN_BANKS+:SEEN_BANKS];
     end
+
+    ptd_enc_seen u_seen (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (start),
+        .mark    (part_mark),
+        .mark_row(part_row),
+        .repeated(repeated[part])
+    );
   end
 
   // ===========================================================================
@@ -419,11 +411,16 @@ module ptd_enc_lanes
   // in the data stage when a table job starts. QPP jobs leave every flag
   // clear.
 
+  // Range flag here, repeat flags in the map parts
+  logic range_bad;
+
+  assign tbl_bad = range_bad || repeated != '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tbl_failed      <= 1'b0;
       tbl_resp        <= RESP_OKAY;
-      tbl_bad         <= 1'b0;
+      range_bad       <= 1'b0;
       done            <= 1'b0;
       outcome_pending <= 1'b0;
     end else begin
@@ -431,15 +428,14 @@ module ptd_enc_lanes
       if (start) begin
         tbl_failed      <= 1'b0;
         tbl_resp        <= RESP_OKAY;
-        tbl_bad         <= 1'b0;
+        range_bad       <= 1'b0;
         outcome_pending <= ilv_mode == ILV_TABLE;
       end else begin
         if (take_beat && queue_err[0]) begin
           tbl_failed <= 1'b1;
           tbl_resp   <= queue_resp[0];
         end
-        if (take_beat && !queue_err[0] && (next_lanes & ~beat_in_range) != '0) tbl_bad <= 1'b1;
-        if (repeat_found) tbl_bad <= 1'b1;
+        if (take_beat && !queue_err[0] && (next_lanes & ~beat_in_range) != '0) range_bad <= 1'b1;
         if (grp_valid && grp_last && grp_ctx == job_ctx && outcome_pending) begin
           done            <= 1'b1;
           outcome_pending <= 1'b0;

@@ -25,6 +25,10 @@ package ptd_enc_pkg;
   localparam int unsigned NAT_GROUPS = IN_BEAT_BITS / ENC_LANES;
   localparam int unsigned NAT_SEL_W = $clog2(NAT_GROUPS);
   localparam int unsigned TABLE_ENTRY_W = 16;
+  localparam int unsigned SEEN_ROWS = K_MAX / IN_BANKS;
+  localparam int unsigned SEEN_ROW_W = $clog2(SEEN_ROWS);
+  localparam int unsigned SEEN_PARTS = 2;
+  localparam int unsigned SEEN_BANKS = IN_BANKS / SEEN_PARTS;
 
   typedef logic [IN_ADDR_W-1:0] in_addr_t;
   typedef logic [IN_ROW_W:0] in_rows_t;

@@ -22,6 +22,7 @@ ENC_RTL := \
 	rtl/ptd_enc_inbuf.sv \
 	rtl/ptd_enc_lanes.sv \
 	rtl/ptd_enc_rsc.sv \
+	rtl/ptd_enc_seen.sv \
 	rtl/ptd_enc_core.sv \
 	rtl/ptd_enc_wqueue.sv \
 	rtl/ptd_enc_cbuf.sv \
