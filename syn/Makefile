@@ -11,11 +11,12 @@ FLOW        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk
 # array, and the array's other units are laid out together. The AGU is laid
 # out as its table RAM and the rest. The de-rate-matcher, DMA and encoder are
 # laid out in pieces, each body piece without the sub-units of the others.
-PNR_UNITS ?= ptd_csr_flat ptd_output_flat ptd_derm_bytes_flat ptd_dma_wr_clients_flat \
-             ptd_derm_body_flat ptd_agu_core_flat ptd_iter_ctrl_flat ptd_derm_wb_flat \
-             ptd_dma_body_flat ptd_derm_expand_flat ptd_enc_output_flat ptd_array_glue_flat \
-             ptd_job_queue_flat ptd_dma_rd_clients_flat ptd_encoder_body_flat \
-             ptd_agu_table_flat ptd_siso_engine ptd_enc_core_flat ptd_perm_net_flat \
+# One part of the encoder's table check stands for both.
+PNR_UNITS ?= ptd_csr_flat ptd_output_flat ptd_derm_bytes_flat ptd_enc_core_flat \
+             ptd_dma_wr_clients_flat ptd_derm_body_flat ptd_agu_core_flat ptd_iter_ctrl_flat \
+             ptd_enc_seen ptd_derm_wb_flat ptd_dma_body_flat ptd_derm_expand_flat \
+             ptd_enc_output_flat ptd_array_glue_flat ptd_job_queue_flat ptd_dma_rd_clients_flat \
+             ptd_encoder_body_flat ptd_agu_table_flat ptd_siso_engine ptd_perm_net_flat \
              ptd_llr_store_flat ptd_ext_store_flat
 
 .PHONY: synth floorplan pnr pnr-all timing units

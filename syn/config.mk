@@ -57,6 +57,7 @@ PTD_CUT_ptd_derm_body_flat    = u_derm.u_in_bytes u_derm.g_harq_rd.u_harq_bytes 
 PTD_CUT_ptd_dma_body_flat     = $(foreach e,rd wr,$(foreach c,0 1 2 3 4,u_dma.u_$(e).g_client[$(c)].u_client))
 PTD_CUT_ptd_encoder_body_flat = u_encoder.u_core u_encoder.u_cbuf u_encoder.u_rate_match \
                                 u_encoder.u_write
+PTD_CUT_ptd_enc_core_flat     = $(foreach p,0 1,u_core.u_lanes.g_seen[$(p)].u_seen)
 ifneq ($(PTD_CUT_$(DESIGN_NAME)),)
 export PTD_CUT                = $(PTD_CUT_$(DESIGN_NAME))
 export SYNTH_CANONICALIZE_TCL = $(PTD_ROOT)/syn/cut.tcl
