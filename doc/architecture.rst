@@ -565,6 +565,17 @@ last group in the cycle that produces its parity, and the systematic bits are
 delayed to meet their parity, so a group reaches the circular buffer whole
 with its tail.
 
+``ptd_enc_core`` holds the contexts, the lanes (``ptd_enc_lanes``) and the
+two constituent encoders (``ptd_enc_rsc``). The lanes keep the job registers,
+the two-beat table queue, the lane positions with their QPP steps, the bank
+reads and the data stage. The repeat check of a table job is held in two
+``ptd_enc_seen`` parts, each with the map of four of the eight banks. The
+lanes register the bank, row and copy of every granted table read and pass
+them to the parts in the next cycle, and each part keeps its own repeat flag.
+Both directions of the boundary therefore start or end at a register, and
+the job's table is bad when a value was out of range or either part found a
+repeat.
+
 A table-read error ends the job early. The lanes issue one empty last group
 in place of the remaining ones, so the job closes its circular-buffer words
 and frees its rows in order, and the job completes with DMA_ERR and transfer
@@ -646,17 +657,14 @@ Run                                         Case                            Bits
 ``make test-enc`` (perf504)                 32 jobs, K = 504, E = 531       16.59
 ``make test-enc`` (perf095)                 8 jobs, K = 6,144, E = 6,468    16.84
 ``make test-enc`` (perf)                    8 jobs, K = 6,144, E = 18,444   48.03
-``make test-top`` (enc_stream_k504)         64 jobs, K = 504, E = 531       1.93
-``make test-top`` (enc_stream_k504_packed)  as above, packed buffers        1.93
-``make test-top`` (enc_stream_e30720)       16 jobs, K = 6,144, E = 30,720  62.45
-``make test-top`` (enc_stream_e18444)       16 jobs, K = 6,144, E = 18,444  48.03
-``make test-top`` (enc_stream_e6468)        16 jobs, K = 6,144, E = 6,468   16.83
+``make test-top`` (enc_stream_k504)         64 jobs, K = 504, E = 531       16.57
+``make test-top`` (enc_stream_k504_packed)  as above, packed buffers        16.74
+``make test-top`` (enc_stream_e30720)       16 jobs, K = 6,144, E = 30,720  63.55
+``make test-top`` (enc_stream_e18444)       16 jobs, K = 6,144, E = 18,444  48.35
+``make test-top`` (enc_stream_e6468)        16 jobs, K = 6,144, E = 6,468   16.84
 ==========================================  ==============================  ==============
 
-The top-level K = 504 runs were measured with DMA clients that take one
-transfer at a time and a job queue that fetches one descriptor per transfer,
-so each job waited for its memory round trips there. The K = 6,144 runs are
-bound by the encode stage, as the budget shows.
+The K = 6,144 runs are bound by the encode stage, as the budget shows.
 
 7.7 Buffers
 -----------
@@ -704,7 +712,7 @@ Unit               Array                       Bits    Reason for flops
                                                        needed in the same cycle. A macro has neither the
                                                        clear nor the same-cycle read, and the 16 banks of
                                                        384 bits would each need a macro of their own.
-``ptd_enc_lanes``  ``seen`` (8 x 768)          6,144   Cleared at every job start, and two marks per bank
+``ptd_enc_seen``   ``seen`` (2 x 4 x 768)      6,144   Cleared at every job start, and two marks per bank
                                                        and cycle are tested against the current contents,
                                                        which a one-write macro cannot take.
 ``ptd_encoder``    ``slot`` (16 x 332)         5,312   The job table of the encode pipeline. Five stages

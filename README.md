@@ -139,7 +139,7 @@ The results below were measured by the make target named in each row.
 | Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,135 of 13,135 nets routed, 0 DRC, setup +975.9 / +1,258.6 ps, hold +19.9 / +49.6 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` (58 min, 4.7 GB) |
 | Layout of `ptd_agu` without the table (21,424 cells), 450 MHz, WC and BC | 24,127 of 24,127 nets routed, 0 DRC, setup +793.2 / +1,171.2 ps, hold +39.4 / +41.0 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_agu_core_flat` (86 min, 8.1 GB) |
 | Layout of the `ptd_derm` byte window (14,719 cells, stands for the input and HARQ windows), 450 MHz, WC and BC | 14,601 of 14,601 nets routed, 0 DRC, setup +942.2 / +1,268.7 ps, hold +43.2 / +51.7 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_derm_bytes_flat` (61 min) |
-| Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core 62,716 (+678.2), output 31,831 (+623.0) | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
+| Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,165 (1,749 flops, +683.6), one of the two table-check parts 21,364 (3,073 flops, -10,303.2 on its unbuffered clear net, see known issues), output 31,831 (+623.0); no macros in the encoder core pieces | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of `ptd_ext_store` with the hard-decision sets in macros, 450 MHz, WC | 39,423 cells (3,559 flops, 176 macros), 30,978 um2, worst setup +871.6 ps | no negative slack | `make -C syn synth DESIGN_NAME=ptd_ext_store_flat` |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,253,461 cells (147,249 flops, 399 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 140 fakeregfile_32x46), 279,044 um2, worst setup -729.1 ps on 1,072 endpoints, every one a macro write-data pin of `u_ext_store` (see known issues) | no negative slack | `make synth` (2 h 22 min, 6.3 GB peak), on the tree before the DMA error-reaction change |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 166,809 (18,532, 31), `u_agu` 73,707 (10,110, 96), `u_csr` 2,697 (317), `u_derm` 107,761 (9,036), `u_dma` 105,589 (18,420, 50), `u_ext_store` 40,995 (3,567, 176), `u_iter_ctrl` 21,541 (3,819), `u_job_queue` 49,613 (7,954, 14), `u_llr_store` 13,414 (199, 16), `u_output` 8,665 (1,999), `u_perm_net` 49,583 (3,578), `u_siso_array` glue 52,530 (5,942, 16), each of 8 engines about 70,050 (7,972) | | `make -C syn units` after `make synth` |
@@ -241,18 +241,25 @@ The results below were measured by the make target named in each row.
     again.
   - Not yet laid out: `ptd_agu_table`, `ptd_siso_engine`, `ptd_perm_net`,
     `ptd_ext_store` and the other pieces of `ptd_derm`, `ptd_dma` and
-    `ptd_encoder`. The encoder core piece is 62,716 cells, most of it
-    `ptd_enc_lanes`, which no module boundary divides, and the `ptd_derm`
-    expander piece fails setup by 161.9 ps at synthesis on a path from port
-    to port that is register to register inside `ptd_derm`. Pieces made by
-    `syn/cut.tcl` have only been synthesized and, for the `ptd_derm` body,
-    taken through clock-tree synthesis.
+    `ptd_encoder`. The `ptd_derm` expander piece fails setup by 161.9 ps at
+    synthesis on a path from port to port that is register to register
+    inside `ptd_derm`. Pieces made by `syn/cut.tcl` have only been
+    synthesized and, for the `ptd_derm` body, taken through clock-tree
+    synthesis.
+  - The encoder's table-check part (`ptd_enc_seen`) fails setup by
+    10,303.2 ps at synthesis, on the job-start clear of its 3,072 map flops.
+    Each of them has its own reset gate, and before placement the clear port
+    drives all of these gates with no buffer, as `rst_n` does in every unit.
+    `syn/timing.tcl` leaves `rst_n` out of the timing before placement for
+    this reason but not the clear. The 3,073 failing endpoints are the map
+    flops and the repeat flag, which the clear also resets.
 * Apart from the written exceptions, no storage of `ptd_dma` or
   `ptd_encoder` holds more than 4,096 bits in flops (read from the RTL and
   the register list of `make -C syn units`). The largest are the W queue of
   `ptd_dma_wr` (1,445 flops) and its held beats (1,240). The encoder's job
   table holds 5,312 bits and its side arrays another 496.
-* `ptd_agu_table` and `ptd_enc_lanes` keep their 6,144-bit `seen` arrays in
-  flops, with the reasons in `doc/architecture.rst` (Memories).
+* `ptd_agu_table` keeps its 6,144-bit `seen` array in flops, and so do the
+  two `ptd_enc_seen` parts with 3,072 bits each, with the reasons in
+  `doc/architecture.rst` (Memories).
 * The table RAM (two slots, about 160 kbit) and the encoder buffers (about
   90 kbit) are larger than first planned.
