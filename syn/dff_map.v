@@ -1,10 +1,11 @@
 // =============================================================================
 // dff_map.v : flip-flop mapping with a gate per synchronous reset
 // =============================================================================
-// Every synchronous reset is mapped to its own AND or OR cell at the flop D.
-// ABC never sees these cells, so it cannot fold the reset into next-state
-// logic, where the gate models turn a known reset into X. Module names are
-// left unescaped because the flow reads the legal flop types from them.
+// Every synchronous reset gets its own AND or OR gate at the flop D. Its data
+// input and output are kept nets, so ABC maps and buffers the gate but cannot fold
+// the reset into the next-state logic, where the gate models would turn a
+// known reset into X. Module names are left unescaped because the flow reads
+// the legal flop types from them.
 
 module $_DFF_P_ (
     input  D,
@@ -25,10 +26,13 @@ module $_SDFF_PN0_ (
     input  R,
     output Q
 );
-  wire d_reset;
+  (* keep *) wire d_next;
+  (* keep *) wire d_reset;
 
-  AND2x2_ASAP7_75t_R reset_gate (
-      .A(D),
+  assign d_next = D;
+
+  $_AND_ reset_gate (
+      .A(d_next),
       .B(R),
       .Y(d_reset)
   );
@@ -48,15 +52,18 @@ module $_SDFF_PN1_ (
     output Q
 );
   wire r_n;
-  wire d_reset;
+  (* keep *) wire d_next;
+  (* keep *) wire d_reset;
+
+  assign d_next = D;
 
   $_NOT_ reset_inverter (
       .A(R),
       .Y(r_n)
   );
 
-  OR2x2_ASAP7_75t_R reset_gate (
-      .A(D),
+  $_OR_ reset_gate (
+      .A(d_next),
       .B(r_n),
       .Y(d_reset)
   );
@@ -76,15 +83,18 @@ module $_SDFF_PP0_ (
     output Q
 );
   wire r_n;
-  wire d_reset;
+  (* keep *) wire d_next;
+  (* keep *) wire d_reset;
+
+  assign d_next = D;
 
   $_NOT_ reset_inverter (
       .A(R),
       .Y(r_n)
   );
 
-  AND2x2_ASAP7_75t_R reset_gate (
-      .A(D),
+  $_AND_ reset_gate (
+      .A(d_next),
       .B(r_n),
       .Y(d_reset)
   );
@@ -103,10 +113,13 @@ module $_SDFF_PP1_ (
     input  R,
     output Q
 );
-  wire d_reset;
+  (* keep *) wire d_next;
+  (* keep *) wire d_reset;
 
-  OR2x2_ASAP7_75t_R reset_gate (
-      .A(D),
+  assign d_next = D;
+
+  $_OR_ reset_gate (
+      .A(d_next),
       .B(R),
       .Y(d_reset)
   );
