@@ -300,6 +300,11 @@ to 30.6 cycles with 8 in flight. Every buffer is a ``ptd_ram_1r1w``. The
 128x64, 2 KiB onto four 64x64 and 1 KiB onto six 32x46, 50 macros in all.
 The transfer tables and tag FIFOs are flops, about 107 bits per slot.
 
+The buffer size and slot count of every client come from the functions
+``dma_rd_buf_beats``, ``dma_rd_slots``, ``dma_wr_buf_beats`` and
+``dma_wr_slots`` of ``ptd_pkg``, which the layout wrappers in ``syn/`` use
+too.
+
 4.5 Errors and reset
 --------------------
 

@@ -46,22 +46,6 @@ module ptd_dma_rd
   localparam int unsigned AR_COUNT_W = $clog2(AR_DEPTH + 1);
   localparam int unsigned CLIENT_W = $clog2(RD_CLIENTS);
 
-  // Receive buffers in beats, sized for a 200-cycle memory: input LLRs and
-  // HARQ read each keep eight bursts in flight, descriptors four, table and
-  // encoder input two.
-  function automatic int unsigned buf_beats(int unsigned client);
-    case (client)
-      RD_INPUT, RD_HARQ: return 8 * AXI_MAX_BEATS;
-      RD_DESC:           return 4 * AXI_MAX_BEATS;
-      default:           return 2 * AXI_MAX_BEATS;
-    endcase
-  endfunction
-
-  // Transfers in flight per client
-  function automatic int unsigned slots(int unsigned client);
-    return (client == RD_ENC_IN) ? 8 : 4;
-  endfunction
-
   typedef struct packed {
     logic [AXI_ID_W-1:0]  id;
     addr_t                addr;
@@ -100,8 +84,8 @@ module ptd_dma_rd
     assign store_hit[c]  = store_valid_q && (store_client_q == CLIENT_W'(c));
 
     ptd_dma_rd_client #(
-        .BUF_BEATS (buf_beats(c)),
-        .SLOTS     (slots(c)),
+        .BUF_BEATS (dma_rd_buf_beats(c)),
+        .SLOTS     (dma_rd_slots(c)),
         .OUT_DEPTH (3),
         .MAX_BURSTS(MAX_BURSTS)
     ) u_client (

@@ -53,16 +53,6 @@ module ptd_dma_wr
   localparam int unsigned CLIENT_W = $clog2(WR_CLIENTS);
   localparam int unsigned BEAT_IDX_W = $clog2(AXI_MAX_BEATS);
 
-  // Streaming clients get room to fill one burst while the previous drains
-  function automatic int unsigned buf_beats(int unsigned client);
-    return (client == WR_CPL) ? AXI_MAX_BEATS : 2 * AXI_MAX_BEATS;
-  endfunction
-
-  // Transfers in flight per client
-  function automatic int unsigned slots(int unsigned client);
-    return (client == WR_CPL || client == WR_ENC_OUT) ? 8 : 4;
-  endfunction
-
   // Each burst carries the alignment of its transfer
   typedef struct packed {
     logic [BEAT_OFS_W-1:0] shift;
@@ -115,8 +105,8 @@ module ptd_dma_wr
     assign resp_valid[c] = b_valid_q && (b_id_q == AXI_ID_W'(c));
 
     ptd_dma_wr_client #(
-        .BUF_BEATS (buf_beats(c)),
-        .SLOTS     (slots(c)),
+        .BUF_BEATS (dma_wr_buf_beats(c)),
+        .SLOTS     (dma_wr_slots(c)),
         .MAX_BURSTS(MAX_BURSTS)
     ) u_client (
         .clk           (clk),

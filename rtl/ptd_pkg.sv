@@ -378,6 +378,33 @@ package ptd_pkg;
   localparam int unsigned WR_CPL     = 3;
   localparam int unsigned WR_ENC_OUT = 4;
 
+  // Read receive buffers in beats, sized for a 200-cycle memory: input LLRs
+  // and HARQ read each keep eight bursts in flight, descriptors four, table
+  // and encoder input two
+  function automatic int unsigned dma_rd_buf_beats(input int unsigned client);
+    case (client)
+      RD_INPUT, RD_HARQ: return 8 * AXI_MAX_BEATS;
+      RD_DESC:           return 4 * AXI_MAX_BEATS;
+      default:           return 2 * AXI_MAX_BEATS;
+    endcase
+  endfunction
+
+  // Read transfers in flight per client
+  function automatic int unsigned dma_rd_slots(input int unsigned client);
+    return (client == RD_ENC_IN) ? 8 : 4;
+  endfunction
+
+  // Streaming write clients get room to fill one burst while the previous
+  // drains
+  function automatic int unsigned dma_wr_buf_beats(input int unsigned client);
+    return (client == WR_CPL) ? AXI_MAX_BEATS : 2 * AXI_MAX_BEATS;
+  endfunction
+
+  // Write transfers in flight per client
+  function automatic int unsigned dma_wr_slots(input int unsigned client);
+    return (client == WR_CPL || client == WR_ENC_OUT) ? 8 : 4;
+  endfunction
+
   // ===========================================================================
   // Job token carried from stage to stage
   // ===========================================================================

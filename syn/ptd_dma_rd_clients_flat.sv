@@ -3,7 +3,7 @@
 // =============================================================================
 
 // The input client stands for the HARQ client, which is built alike. Buffer
-// sizes and slots follow ptd_dma_rd.
+// sizes and slots come from ptd_pkg, as in ptd_dma_rd.
 module ptd_dma_rd_clients_flat
   import ptd_pkg::*;
 #(
@@ -44,22 +44,10 @@ module ptd_dma_rd_clients_flat
 
   localparam int unsigned CLIENT_ID[CLIENTS] = '{RD_DESC, RD_INPUT, RD_TABLE, RD_ENC_IN};
 
-  function automatic int unsigned buf_beats(int unsigned client);
-    case (client)
-      RD_INPUT, RD_HARQ: return 8 * AXI_MAX_BEATS;
-      RD_DESC:           return 4 * AXI_MAX_BEATS;
-      default:           return 2 * AXI_MAX_BEATS;
-    endcase
-  endfunction
-
-  function automatic int unsigned slots(int unsigned client);
-    return (client == RD_ENC_IN) ? 8 : 4;
-  endfunction
-
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     ptd_dma_rd_client #(
-        .BUF_BEATS (buf_beats(CLIENT_ID[c])),
-        .SLOTS     (slots(CLIENT_ID[c])),
+        .BUF_BEATS (dma_rd_buf_beats(CLIENT_ID[c])),
+        .SLOTS     (dma_rd_slots(CLIENT_ID[c])),
         .OUT_DEPTH (3),
         .MAX_BURSTS(MAX_BURSTS)
     ) u_client (

@@ -3,7 +3,7 @@
 // =============================================================================
 
 // The HARQ client stands for the hard-decision and soft-output clients, which
-// are built alike. Buffer sizes and slots follow ptd_dma_wr.
+// are built alike. Buffer sizes and slots come from ptd_pkg, as in ptd_dma_wr.
 module ptd_dma_wr_clients_flat
   import ptd_pkg::*;
 #(
@@ -49,18 +49,10 @@ module ptd_dma_wr_clients_flat
 
   localparam int unsigned CLIENT_ID[CLIENTS] = '{WR_HARQ, WR_CPL, WR_ENC_OUT};
 
-  function automatic int unsigned buf_beats(int unsigned client);
-    return (client == WR_CPL) ? AXI_MAX_BEATS : 2 * AXI_MAX_BEATS;
-  endfunction
-
-  function automatic int unsigned slots(int unsigned client);
-    return (client == WR_CPL || client == WR_ENC_OUT) ? 8 : 4;
-  endfunction
-
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     ptd_dma_wr_client #(
-        .BUF_BEATS (buf_beats(CLIENT_ID[c])),
-        .SLOTS     (slots(CLIENT_ID[c])),
+        .BUF_BEATS (dma_wr_buf_beats(CLIENT_ID[c])),
+        .SLOTS     (dma_wr_slots(CLIENT_ID[c])),
         .MAX_BURSTS(MAX_BURSTS)
     ) u_client (
         .clk           (clk),
