@@ -303,7 +303,8 @@ The transfer tables and tag FIFOs are flops, about 107 bits per slot.
 The buffer size and slot count of every client come from the functions
 ``dma_rd_buf_beats``, ``dma_rd_slots``, ``dma_wr_buf_beats`` and
 ``dma_wr_slots`` of ``ptd_pkg``, which the layout wrappers in ``syn/`` use
-too.
+too. Slot and buffer pointers wrap by overflow, so both counts must be powers
+of two, and each client stops elaboration with an error when one is not.
 
 4.5 Errors and reset
 --------------------

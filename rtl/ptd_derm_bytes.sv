@@ -81,4 +81,15 @@ module ptd_derm_bytes
   assign pair      = {slots_q[head_slot+SLOT_W'(1)], slots_q[head_slot]};
   assign window    = AXI_DATA_W'(pair >> {rptr_q[BEAT_OFS_W-1:0], 3'b000});
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (SLOTS < 2 || !is_pow2(SLOTS)) begin : g_slots_check
+    $error("SLOTS must be a power of two, at least 2");
+  end
+  if (CAP != SLOTS * BEAT_BYTES) begin : g_cap_check
+    $error("CAP must be SLOTS beats");
+  end
+
 endmodule

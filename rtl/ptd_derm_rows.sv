@@ -142,4 +142,12 @@ module ptd_derm_rows
 
   assign idle = !head_valid && !read_valid_q && !write_valid_q;
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (DEPTH < 2 || !is_pow2(DEPTH)) begin : g_depth_check
+    $error("DEPTH must be a power of two, at least 2");
+  end
+
 endmodule

@@ -512,4 +512,15 @@ module ptd_dma_rd_client
   assign data_resp  = out_head.resp;
   assign out_pop    = data_valid && data_ready;
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (SLOTS < 2 || !is_pow2(SLOTS)) begin : g_slots_check
+    $error("SLOTS must be a power of two, at least 2");
+  end
+  if (BUF_BEATS < 2 || !is_pow2(BUF_BEATS)) begin : g_buffer_check
+    $error("BUF_BEATS must be a power of two, at least 2");
+  end
+
 endmodule

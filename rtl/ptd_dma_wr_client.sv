@@ -432,4 +432,15 @@ module ptd_dma_wr_client
   assign rsp_err   = rsp_err_q;
   assign rsp_resp  = rsp_resp_q;
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (SLOTS < 2 || !is_pow2(SLOTS)) begin : g_slots_check
+    $error("SLOTS must be a power of two, at least 2");
+  end
+  if (BUF_BEATS < 2 || !is_pow2(BUF_BEATS)) begin : g_buffer_check
+    $error("BUF_BEATS must be a power of two, at least 2");
+  end
+
 endmodule

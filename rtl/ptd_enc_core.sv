@@ -277,4 +277,12 @@ module ptd_enc_core
     end
   end
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (CONTEXTS < 2 || !is_pow2(CONTEXTS)) begin : g_contexts_check
+    $error("CONTEXTS must be a power of two, at least 2");
+  end
+
 endmodule

@@ -230,4 +230,12 @@ module ptd_enc_load
     end
   end
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (LOADS_MAX < 2 || !is_pow2(LOADS_MAX)) begin : g_loads_check
+    $error("LOADS_MAX must be a power of two, at least 2");
+  end
+
 endmodule

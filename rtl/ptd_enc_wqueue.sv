@@ -72,4 +72,12 @@ module ptd_enc_wqueue
   assign wdata = entries[rd_ptr].data;
   assign close = pop && entries[rd_ptr].close;
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (DEPTH < 2 || !is_pow2(DEPTH)) begin : g_depth_check
+    $error("DEPTH must be a power of two, at least 2");
+  end
+
 endmodule

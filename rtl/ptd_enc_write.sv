@@ -229,4 +229,15 @@ module ptd_enc_write
     end
   end
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (OUT_DEPTH < 2 || !is_pow2(OUT_DEPTH)) begin : g_out_check
+    $error("OUT_DEPTH must be a power of two, at least 2");
+  end
+  if (DONE_DEPTH < 2 || !is_pow2(DONE_DEPTH)) begin : g_done_check
+    $error("DONE_DEPTH must be a power of two, at least 2");
+  end
+
 endmodule

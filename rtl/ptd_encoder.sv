@@ -546,5 +546,12 @@ module ptd_encoder
 
   assign job_out.job = job_of_done(complete_job);
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (SLOTS < 2 || !is_pow2(SLOTS)) begin : g_slots_check
+    $error("SLOTS must be a power of two, at least 2");
+  end
 
 endmodule

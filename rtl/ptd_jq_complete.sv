@@ -408,4 +408,17 @@ module ptd_jq_complete
   assign cpl_wr.data_last  = out_last[out_rd];
   assign cpl_wr.rsp_ready  = 1'b1;
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (CPL_SLOTS < 2 || !is_pow2(CPL_SLOTS)) begin : g_slots_check
+    $error("CPL_SLOTS must be a power of two, at least 2");
+  end
+
+  // Records of one write, one burst
+  if (CPL_BURST > CPL_SLOTS || CPL_BURST > AXI_MAX_BEATS) begin : g_burst_check
+    $error("CPL_BURST must not exceed CPL_SLOTS or %0d", AXI_MAX_BEATS);
+  end
+
 endmodule

@@ -225,4 +225,12 @@ module ptd_jq_ring
   // an entry leaves the count with its last read and returns as the capture
   assign held = HELD_W'(entry_fill) + HELD_W'((capture && capture_last) || assembly_valid) + checking;
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (QUEUE_DEPTH < 2 || !is_pow2(QUEUE_DEPTH)) begin : g_depth_check
+    $error("QUEUE_DEPTH must be a power of two, at least 2");
+  end
+
 endmodule

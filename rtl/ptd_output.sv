@@ -329,4 +329,12 @@ module ptd_output
     end
   end
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (FIFO_DEPTH < 2 || !is_pow2(FIFO_DEPTH)) begin : g_fifo_check
+    $error("FIFO_DEPTH must be a power of two, at least 2");
+  end
+
 endmodule

@@ -338,4 +338,12 @@ module ptd_perm_net
     end
   end
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // Pointers wrap by overflow
+  if (FIFO_DEPTH < 2 || !is_pow2(FIFO_DEPTH)) begin : g_fifo_check
+    $error("FIFO_DEPTH must be a power of two, at least 2");
+  end
+
 endmodule

@@ -469,6 +469,11 @@ package ptd_pkg;
   // ===========================================================================
   // Helpers
   // ===========================================================================
+  // Depth check of queues whose pointers wrap by overflow
+  function automatic bit is_pow2(input int unsigned value);
+    return value != 0 && (value & (value - 1)) == 0;
+  endfunction
+
   // Circular-buffer length for memory m
   function automatic ncb_t ncb_of(input k_t k, input logic [1:0] memory);
     return ncb_t'(3 * k) + ncb_t'({memory, 2'b00});

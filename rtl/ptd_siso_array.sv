@@ -503,4 +503,12 @@ module ptd_siso_array
 
   assign ctl.flips = flips;
 
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // The beat and held pointers are one bit each
+  if (SLOTS != 2) begin : g_slots_check
+    $error("SLOTS must be 2");
+  end
+
 endmodule
