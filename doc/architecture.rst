@@ -147,12 +147,13 @@ T of the next record. Taking assigns the slot and the phase, and the record is
 stored in a 16-entry ``ptd_ram_1r1w``.
 
 A write covers the waiting records from the issue pointer, at most eight and
-never past the ring end. It starts at once when no record write is in flight,
-and otherwise when eight records wait, when they reach the ring end, or when
-no job has been taken for 48 cycles. Records therefore share bursts when they
-arrive faster than one write round trip, and the last records of a stream are
-not held for a whole round trip. The 48 cycles exceed the 33-cycle job period
-of a K = 504 encode stream. Responses
+never past the ring end or a 4 KiB boundary, so the DMA never splits it and
+every write has one response. It starts at once when no record write is in
+flight, and otherwise when eight records wait, when they reach the ring end
+or the boundary, or when no job has been taken for 48 cycles. Records
+therefore share bursts when they arrive faster than one write round trip,
+and the last records of a stream are not held for a whole round trip. The 48
+cycles exceed the 33-cycle job period of a K = 504 encode stream. Responses
 return in request order. An OKAY response retires the write's records one per
 cycle, advancing CPL_PROD and strobing ``ptd_jq_irq``, so interrupts count
 only records whose write has been acknowledged.

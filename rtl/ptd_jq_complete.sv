@@ -172,11 +172,14 @@ module ptd_jq_complete
   // Write decision
   // ===========================================================================
   // A write starts at once when nothing is in flight. Otherwise it waits
-  // for a full burst or the ring end, so that records share bursts when they
-  // arrive faster than one write round trip. A partial burst also goes once
-  // no job has been taken for QUIET_CYCLES, which is longer than the job
-  // period of an encode stream, so the tail of a stream is not held for a
-  // whole write round trip.
+  // for a full burst, the ring end or a 4 KiB boundary, so that records share
+  // bursts when they arrive faster than one write round trip. A partial burst
+  // also goes once no job has been taken for QUIET_CYCLES, which is longer
+  // than the job period of an encode stream, so the tail of a stream is not
+  // held for a whole write round trip.
+  //
+  // A write never crosses a 4 KiB boundary, so the DMA never splits it and
+  // each write is one burst with its own response.
   localparam int unsigned QUIET_CYCLES = 48;
   localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
 
@@ -190,25 +193,33 @@ module ptd_jq_complete
 
   assign quiet_done = quiet == QUIET_W'(QUIET_CYCLES);
 
-  logic      [BURST_W-1:0] burst;
-  ring_idx_t               to_end;
-  logic      [XFILL_W-1:0] in_flight;
-  logic                    hold;
-  logic                    req_pending;
-  logic      [BURST_W-1:0] data_left;
-  logic                    start;
+  localparam int unsigned PAGE_RECORDS = 4096 / CPL_BYTES;
+  localparam int unsigned PAGE_REC_W = $clog2(PAGE_RECORDS);
+
+  logic      [   BURST_W-1:0] burst;
+  ring_idx_t                  to_end;
+  logic      [PAGE_REC_W-1:0] page_record;
+  logic      [  PAGE_REC_W:0] to_page;
+  logic      [   XFILL_W-1:0] in_flight;
+  logic                       hold;
+  logic                       req_pending;
+  logic      [   BURST_W-1:0] data_left;
+  logic                       start;
 
   always_comb begin
-    to_end = (~issue_slot & size_mask) + 1'b1;
-    burst  = BURST_W'(CPL_BURST);
+    to_end      = (~issue_slot & size_mask) + 1'b1;
+    page_record = cpl_base[CPL_ALIGN_W+:PAGE_REC_W] + issue_slot[PAGE_REC_W-1:0];
+    to_page     = (PAGE_REC_W + 1)'(PAGE_RECORDS) - (PAGE_REC_W + 1)'(page_record);
+    burst       = BURST_W'(CPL_BURST);
     if (waiting < FILL_W'(burst)) burst = BURST_W'(waiting);
     if (to_end < RING_IDX_W'(burst)) burst = BURST_W'(to_end);
+    if (to_page < (PAGE_REC_W + 1)'(burst)) burst = BURST_W'(to_page);
   end
 
   assign start = !hold && waiting != '0 && in_flight != XFILL_W'(CPL_TRANSFERS) &&
       !req_pending && data_left == '0 &&
       (in_flight == '0 || quiet_done || burst == BURST_W'(CPL_BURST) ||
-       RING_IDX_W'(burst) == to_end);
+       RING_IDX_W'(burst) == to_end || (PAGE_REC_W + 1)'(burst) == to_page);
 
   // ===========================================================================
   // Transfers in flight

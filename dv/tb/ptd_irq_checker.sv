@@ -48,16 +48,14 @@ module ptd_irq_checker
   localparam int unsigned MAX_SLOTS = 1 << 15;
   localparam int unsigned STATUS_BYTE = 4;
 
-  localparam int unsigned BURST_BEATS = 32;
+  // A record write holds up to eight records and never crosses a 4 KiB
+  // boundary, so each completion burst is a write with its own response
+  localparam int unsigned WRITE_RECORDS = 8;
   localparam int unsigned PAGE_BYTES = 4096;
 
   typedef struct packed {
     logic [31:0] slot;
     logic [31:0] count;
-    logic [7:0]  bursts;
-    logic [7:0]  answered;
-    logic        split;
-    logic [1:0]  resp;
   } cpl_write_t;
 
   typedef struct packed {
@@ -289,7 +287,6 @@ module ptd_irq_checker
   function automatic void issue_write(input longint unsigned addr, input int unsigned beats);
     longint unsigned offset = addr - cpl_base;
     int unsigned     slot = int'(offset / CPL_BYTES);
-    bit              split;
     if (addr < cpl_base || offset % CPL_BYTES != 0 || slot + beats > cpl_size()) begin
       fail($sformatf(
            "completion write at %012h, %0d beats, outside the ring of %0d at %012h",
@@ -307,18 +304,11 @@ module ptd_irq_checker
            "earlier writes still unanswered"
            ));
     end
-    split = beats == BURST_BEATS || (addr + longint'(beats) * CPL_BYTES) % PAGE_BYTES == 0;
-
-    // A burst that follows on from one cut at a limit is the rest of its write
-    if (cpl_writes.size() != 0 && cpl_writes[$].split &&
-        slot == cpl_writes[$].slot + cpl_writes[$].count) begin
-      cpl_writes[$].count  = cpl_writes[$].count + beats;
-      cpl_writes[$].bursts = cpl_writes[$].bursts + 1;
-      cpl_writes[$].split  = split;
-    end else begin
-      cpl_writes.push_back('{slot: slot, count: beats, bursts: 8'd1, answered: 8'd0,
-                           split: split, resp: RESP_OKAY});
+    if (beats > WRITE_RECORDS || addr % PAGE_BYTES + longint'(beats) * CPL_BYTES > PAGE_BYTES) begin
+      fail($sformatf(
+           "completion write at %012h of %0d records, not one write of section 4.3", addr, beats));
     end
+    cpl_writes.push_back('{slot: slot, count: beats});
     if (trace) begin
       note($sformatf("irq ref: burst of records %0d to %0d at %012h", slot, slot + beats - 1, addr
            ));
@@ -326,8 +316,7 @@ module ptd_irq_checker
   endfunction
 
   // Responses are taken at most every RESPONSE_SPACING cycles, stale and
-  // failed ones included. Only the response of the last burst answers a
-  // write. Records pass one per cycle in slot order.
+  // failed ones included. Records pass one per cycle in slot order.
   function automatic void take_response(input logic [1:0] resp);
     cpl_write_t      write;
     longint unsigned taken = now;
@@ -340,9 +329,6 @@ module ptd_irq_checker
     if (trace)
       note($sformatf("irq ref: response %s, taken %0d cycles later", resp_name(resp), taken - now));
     if (cpl_writes.size() == 0) fail("completion write response without a write");
-    cpl_writes[0].answered = cpl_writes[0].answered + 1;
-    if (resp != RESP_OKAY) cpl_writes[0].resp = resp;
-    if (cpl_writes[0].answered < cpl_writes[0].bursts) return;
     write = cpl_writes.pop_front();
 
     // Responses to writes issued before a failure change nothing
@@ -355,7 +341,7 @@ module ptd_irq_checker
            "completion write at slot %0d answered with CPL_PROD at %0d", write.slot, prod_answered
            ));
     end
-    if (write.resp != RESP_OKAY) begin
+    if (resp != RESP_OKAY) begin
       write_failed = 1'b1;
       stale        = cpl_writes.size();
       error_sets.push_back(taken + RESPONSE_LATENCY);

@@ -83,6 +83,8 @@ module ptd_job_queue_chk
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned DESC_ALIGN_W = $clog2(DESC_BYTES);
   localparam int unsigned CPL_ALIGN_W = $clog2(CPL_BYTES);
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned PAGE_OFS_W = $clog2(PAGE_BYTES);
 
   // ===========================================================================
   // Handshakes
@@ -324,6 +326,12 @@ module ptd_job_queue_chk
       cpl_req_valid |->
       (RING_IDX_W + 1)'(cpl_req_addr - cpl_base >> CPL_ALIGN_W) +
       (RING_IDX_W + 1)'(cpl_req_len >> CPL_ALIGN_W) <= (RING_IDX_W + 1)'(cpl_mask) + 1'b1);
+  // one burst per write, so the DMA never splits a record write
+  write_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_req_valid |->
+      (DMA_LEN_W + 1)'(cpl_req_addr[PAGE_OFS_W-1:0]) + (DMA_LEN_W + 1)'(cpl_req_len) <=
+      (DMA_LEN_W + 1)'(PAGE_BYTES));
 
 endmodule
 

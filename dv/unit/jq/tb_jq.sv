@@ -20,6 +20,7 @@ module tb_jq
   localparam addr_t ENC_BASE = 48'h0000_2000_0000;
   localparam addr_t CPL_BASE = 48'h0000_3000_0040;
   localparam addr_t MOVED_BASE = 48'h0000_4000_0000;
+  localparam int PAGE_BYTES = 4096;
 
   localparam build_t OPT = '{
       encoder: ENCODER_EN,
@@ -149,6 +150,7 @@ module tb_jq
   int         tb_fetch          [2];
   int         ring_size         [2];
   addr_t      ring_base         [2];
+  addr_t      cpl_base;
   int         cpl_size;
   int         cpl_prod;
   int         cpl_phase;
@@ -171,6 +173,7 @@ module tb_jq
   int         rd_log_count      [2]   [$];
   int         cpl_fail_plan     [$];
   bit         fail_next_multi;
+  int         page_starts;
 
   function automatic void clear_model();
     for (int ring = 0; ring < 2; ring++) begin
@@ -569,7 +572,7 @@ module tb_jq
 
   function automatic void accept_write(addr_t addr, dma_len_t len);
     wr_write_t entry;
-    entry.first       = int'((addr - CPL_BASE) / CPL_BYTES);
+    entry.first       = int'((addr - cpl_base) / CPL_BYTES);
     entry.count       = int'(len) / CPL_BYTES;
     entry.beat_start  = wr_assigned;
     entry.wait_cycles = $urandom_range(1, 30) + wr_wait_extra;
@@ -578,6 +581,10 @@ module tb_jq
       fail($sformatf("record write length %0d", len));
     end
     if (entry.first + entry.count > (1 << cpl_size)) fail("record write past the ring end");
+    if (int'(addr % PAGE_BYTES) + int'(len) > PAGE_BYTES) begin
+      fail($sformatf("record write at %h of %0d bytes crosses a 4 KiB boundary", addr, len));
+    end
+    if (addr % PAGE_BYTES == 0 && entry.first != 0) page_starts++;
     // A write can start in the cycle of the failing response. It belongs to
     // the failed round, and only the first write after the round is a retry.
     if (wr_hold && wr_queue.size() != 0) begin
@@ -782,8 +789,8 @@ module tb_jq
   endtask
 
   task automatic setup_cpl(input int log2_size);
-    reg_write(12'h060, CPL_BASE[31:0]);
-    reg_write(12'h064, 32'(CPL_BASE[47:32]));
+    reg_write(12'h060, cpl_base[31:0]);
+    reg_write(12'h064, 32'(cpl_base[47:32]));
     reg_write(12'h068, log2_size);
     cpl_size        = log2_size;
     cpl_prod        = 0;
@@ -1468,9 +1475,35 @@ module tb_jq
     drain("full ring in flight");
   endtask
 
+  // A completion ring across a 4 KiB boundary with slow write responses, so
+  // records wait at the boundary while earlier writes are in flight. Every
+  // write stops at the boundary (checked in accept_write).
+  task automatic test_cpl_page();
+    // slots 0 to 7 end the page and slots 8 to 15 start the next
+    cpl_base = 48'h0000_3000_0F00;
+    page_starts = 0;
+    configure_rings(3, 3, 4);
+    wr_wait_extra   = 120;
+    fast_downstream = 1;
+    enable(0, 1);
+    enable(1, 1);
+    for (int n = 0; n < 40; n++) begin
+      submit(n % 2, legal_job(n % 2), 0, 1);
+      if (n % 8 == 7) service();
+    end
+    drain("completion ring across a 4 KiB boundary");
+    wr_wait_extra   = 0;
+    fast_downstream = 0;
+    if (page_starts < 2) begin
+      fail($sformatf("%0d record writes started at the 4 KiB boundary", page_starts));
+    end
+    $display("record writes started at the 4 KiB boundary: %0d", page_starts);
+    cpl_base = CPL_BASE;
+  endtask
+
   // A failed record write with later record writes in flight. The failed
   // write carries several records and its first half lands in memory, as
-  // when the DMA splits it and only the second burst fails.
+  // when the memory stores part of a burst that it answers with an error.
   task automatic test_cpl_error_inflight();
     logic [31:0] value;
     configure_rings(4, 4, 5);
@@ -1659,6 +1692,7 @@ module tb_jq
     records_by_ring = '{0, 0};
     last_ok_cycle = 0;
     last_err_cycle = 0;
+    cpl_base = CPL_BASE;
     clear_model();
     wait_cycles(5);
     rst_n <= 1'b1;
@@ -1678,6 +1712,7 @@ module tb_jq
     test_doorbell_burst();
     test_fetch_err_mid();
     test_cpl_full_inflight();
+    test_cpl_page();
     test_cpl_error_inflight();
     test_reset_queues_full();
     test_cpl_lock();
