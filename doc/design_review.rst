@@ -386,3 +386,75 @@ specification.
        the circular buffer from the decoder sub-window that holds K0. Section
        2.4 now states the two transfers and their start position.
      - Top-level runs ``harq_store_combine`` and ``interleaved_reads``.
+
+6. Open points of the interface specification
+=============================================
+
+Four points on which the interface specification was silent were closed by a
+rule in the specification and a run that fails when the block departs from
+it. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 26 32
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R28
+     - Decode ring of 128 entries with 60 descriptors and the AR channel held
+       for 400 cycles. ENABLE is cleared while two 8-descriptor reads wait in
+       the manager, and both are issued after the write response. The
+       specification gave no bound for such reads and no rule for when
+       software may touch the ring.
+     - Low
+     - Section 3.3 bounds the reads issued after the write at the 16
+       descriptors of the ring's prefetch-queue room, because a read starts
+       only with room for all its descriptors (section 4.1). Once a read of
+       CTRL after the write shows ACTIVE clear, nothing of the ring is read
+       and CONS stays until ENABLE is set again.
+     - Top-level runs ``fetch_disable_bound`` and ``fetch_disable_bound_min``
+       (16 descriptors read after the write, none after ACTIVE clear).
+   * - R29
+     - Combining job at K = 40 with SLVERR on one input LLR beat and DECERR
+       on one HARQ beat. Both reads fail, and the record names the input read
+       for some jobs and the HARQ read for others, depending on the
+       latencies. The specification named neither.
+     - Low
+     - Section 5.4 lists the transfers of one job that run together. For the
+       two reads of a combining job and the two output writes either code can
+       be given, always with its own response. The input and table reads of
+       a table-mode encode job share ID 4, so the input read is named.
+     - Top-level run ``dma_err_pair`` (16 combining jobs and 16 jobs with
+       both output writes failing, each code named in both groups, and 4
+       table-mode encode jobs).
+   * - R30
+     - Completion ring of 4 entries with 90 decode and 90 encode jobs
+       queued. Behind the full ring CONS of the encode ring stands 43
+       descriptors ahead of its records, and the specification gave no
+       figure.
+     - Low
+     - Section 4.3 gives the jobs held behind a full ring from the queue
+       depths: 25 for the decode ring, 44 for the encode ring and 20 for the
+       encode ring without the encoder. Records taken and not yet written add
+       up to 16 while the ring is not full.
+     - Top-level runs ``cpl_full_cons`` and ``cpl_full_cons_min`` (CONS
+       against records passed, checked on every settled read).
+   * - R31
+     - Completion ring straddling a 4 KiB boundary. A write of records 2 to
+       5 is split by the DMA into two bursts with one response, while writes
+       of records 2 and 3 and of 4 and 5 look the same at the ports and pass
+       CPL_PROD after each response. The interrupt reference took every such
+       pair as one write, which is wrong for the second case.
+     - Medium
+     - A record write stops at a 4 KiB boundary, so every record write is one
+       burst with its own response (section 4.3). The interrupt reference
+       takes each burst as a write and fails on a burst of more than eight
+       records or across a boundary.
+     - Top-level runs ``cpl_page_ref`` and ``cpl_page_ref_min``
+       (``+irq_ref``, 16 pairs of writes that meet at the boundary, then a
+       failed write at the boundary that CPL_ERR_INDEX must name); assertion
+       ``write_in_page`` in ``ptd_job_queue_chk``; ``make test-jq``
+       (``test_cpl_page``).

@@ -243,12 +243,23 @@ A write of a producer index equal to or above the ring size is ignored and
 sets BAD_DB. A producer index can be written while the ring is disabled, and
 fetching starts when ENABLE is set. Software moves PROD only forward.
 
-Clearing ENABLE stops new descriptor reads. Reads in flight complete, and
-every descriptor received before or after the write completes normally.
-Descriptors received before an accepted BASE or SIZE write complete with
-their old ring index. To move or resize a ring, software clears ENABLE, waits
-until ACTIVE is clear and then reads CONS. The descriptors below CONS will
-complete, and none at or above it has been consumed.
+Clearing ENABLE stops new descriptor reads of the ring from the cycle in
+which the write takes effect (section 6). Reads that started earlier still
+run, and their bursts can be issued on the AR channel after the write
+response. Together they cover at most 16 descriptors of the ring, because a
+read starts only when the ring's prefetch queue has room for all of its
+descriptors (section 4.1). Every descriptor received before or after the
+write completes normally. Descriptors received before an accepted BASE or
+SIZE write complete with their old ring index.
+
+ACTIVE is set for each of those reads from the cycle in which the write takes
+effect until the read's last beat has been received. A read of CTRL whose AR
+handshake is in or after that cycle therefore returns ACTIVE set while any of
+them is outstanding. Once such a read returns ACTIVE clear, no descriptor of
+the ring is read until ENABLE is set again, and CONS moves only with an
+accepted BASE or SIZE write. To move or resize a ring, software clears
+ENABLE, waits until ACTIVE is clear and then reads CONS. The descriptors below
+CONS will complete, and none at or above it has been consumed.
 
 CPL_CONS moves only forward, up to CPL_PROD. A write of a value at or above
 the completion ring size, or of a value that lies more slots ahead of
@@ -270,7 +281,10 @@ The block reads descriptors ahead of the jobs in flight. Each read covers up
 to eight consecutive descriptors, starting at the first descriptor not yet
 requested, and never passes PROD or the last entry of the ring. Up to four
 reads are in flight, and each ring holds up to 16 received descriptors that
-have not entered checking. When both rings can be read, reads alternate
+have not entered checking. A read starts only when the ring's prefetch queue
+has room for all of its descriptors, so the descriptors of a ring that are
+requested and not yet received, together with those received and not yet in
+checking, never exceed 16. When both rings can be read, reads alternate
 between them, so a busy encoder never stalls decoding.
 
 CONS advances by one when all 128 bytes of a descriptor have been received,
@@ -296,19 +310,45 @@ descriptors were grouped into reads.
 Record i of the completion ring is the 32 bytes at CPL_BASE + 32 i. A record
 is given its slot when the block takes the finished job, and only while
 (slot + 1) mod size differs from CPL_CONS at that time, so one entry always
-stays empty. Records are written in slot order. Several record writes can be
-in flight, and consecutive records can share one write, never past the ring
-end. CPL_PROD advances past a record when the write responses of it and of
-every earlier record have returned OKAY. It advances by at most one record
-per cycle, with the latency given in section 6. Every record carries a phase
-bit.
-Records of the first pass through the ring have phase 1, and the phase
-toggles each time the slot index wraps to zero, so software can find new
-records by polling memory up to CPL_PROD.
+stays empty. Records are written in slot order. A write carries up to eight
+consecutive records and never passes the ring end or a 4 KiB boundary, so
+every record write is a single burst with a write response of its own.
+Several record writes can be in flight. CPL_PROD advances past a record when
+the write responses of it and of every earlier record have returned OKAY. It
+advances by at most one record per cycle, with the latency given in section
+6. Every record carries a phase bit. Records of the first pass through the
+ring have phase 1, and the phase toggles each time the slot index wraps to
+zero, so software can find new records by polling memory up to CPL_PROD.
+
+Two record writes that meet at a 4 KiB boundary are therefore separate
+writes. CPL_PROD passes the records of the first one after its own response,
+without waiting for the second. When only the second one fails, CPL_ERR_INDEX
+names the record at the boundary and CPL_PROD stops there (section 6).
 
 A full completion ring stalls completion. Jobs back up behind it and fetching
 stops when the queues are full. Nothing is dropped, and the block resumes
 when software advances CPL_CONS.
+
+While the ring is full, that is while CPL_PROD is one slot behind CPL_CONS,
+every record taken has passed CPL_PROD. The descriptors that CONS of a ring
+has passed and whose records CPL_PROD has not are then the jobs held inside
+the block: at most 25 for the decode ring and 44 for the encode ring, or 20
+for the encode ring of a build without the encoder. The figures are made up
+as given in the table below, where the decode stage holds three jobs (the
+next one, the decoding one and the finished one). While the ring is not full,
+records taken and not yet written can add up to 16 more, and never more than
+size - 1.
+
+===========================================  ======  ======
+Jobs held between CONS and the record        Decode  Encode
+===========================================  ======  ======
+Received descriptors (section 4.1)           16      16
+Hand-over to a checker                       1       1
+Checkers                                     2       3
+Set-up, load, decode and output stages       6       --
+Encoder job slots and write-response queue   --      24
+Total                                        25      44
+===========================================  ======  ======
 
 4.4 Ordering
 ------------
@@ -472,6 +512,23 @@ Code  Transfer
 11    Encoder output write
 ====  ========================
 
+A job ends with its first failed transfer, and every transfer of a job starts
+only after the earlier ones have succeeded, except for the pairs listed
+below, which run together. When both transfers of such a pair fail, DETAIL
+is given as in the table. It never names a transfer that did not fail, and
+bits 5:4 always hold the response of the transfer that bits 3:0 name.
+
+=======================================  ========================================
+Transfers that can fail together         DETAIL
+=======================================  ========================================
+Input LLR read and HARQ read of a        Either transfer. Which one is free, even
+combining decode job                     when one error reaches the ports first.
+Hard-decision and soft-output writes of  Either transfer, as above.
+a decode job
+Input read and table read of a           The input read (code 4), whose error
+table-mode encode job                    comes first because both use ID 4.
+=======================================  ========================================
+
 HARQ_STATE tells software what a failed job left in its HARQ buffer. It is 0
 when HARQ_MODE is off or the job ended before its write-back started, 1 when
 the write-back completed, and 2 when a write-back transfer failed, in which
@@ -516,10 +573,10 @@ again, in order and unchanged.
 The latencies of the completion and interrupt path are given in the table
 below. Each is counted in clock cycles from its reference cycle to the first
 cycle in which the result can be read or seen on ``irq``. The write response
-of a completion-record write is the handshake on the B channel for its last
-burst. A register write takes effect 2 cycles after the later of its AW and W
-handshakes, which is the first cycle of its BVALID, and a register read
-returns the value held in the cycle of its AR handshake.
+of a completion-record write is the handshake on the B channel for its one
+burst (section 4.3). A register write takes effect 2 cycles after the later
+of its AW and W handshakes, which is the first cycle of its BVALID, and a
+register read returns the value held in the cycle of its AR handshake.
 
 ============================================  ==================================  ======
 Result                                        Reference                           Cycles

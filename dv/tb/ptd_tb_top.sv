@@ -306,6 +306,15 @@ module ptd_tb_top
       .clk(clk)
   );
 
+  ptd_tb_bounds #(
+      .ENCODER_EN (ENCODER_EN),
+      .HARQ_EN    (HARQ_EN),
+      .TABLE_EN   (TABLE_EN),
+      .SOFT_OUT_EN(SOFT_OUT_EN)
+  ) u_bounds (
+      .clk(clk)
+  );
+
   // ===========================================================================
   // Clock, cycle count and watchdog
   // ===========================================================================
@@ -398,6 +407,7 @@ module ptd_tb_top
     directed = test_name;
     void'($value$plusargs("directed=%s", directed));
     if ($value$plusargs("case=%s", case_dir)) u_case.run(case_dir);
+    else if (u_bounds.known(directed)) u_bounds.run(directed);
     else u_tests.run(directed);
 
     u_axi_chk.finish_check();

@@ -15,6 +15,7 @@ TB_SOURCES := $(TB_DIR)/ptd_tb_pkg.sv \
               $(TB_DIR)/ptd_tb_driver.sv \
               $(TB_DIR)/ptd_tb_case.sv \
               $(TB_DIR)/ptd_tb_tests.sv \
+              $(TB_DIR)/ptd_tb_bounds.sv \
               $(TB_DIR)/ptd_tb_top.sv
 
 # Build options of each configuration

@@ -101,6 +101,10 @@ the reference model or against the specification.
   streams with legal and illegal jobs, an SLVERR or DECERR on a transfer of
   every kind, ring control during descriptor reads, a full completion ring
   with writes in flight, and reset with every queue full.
+* Directed top-level runs on the rules of the specification that bound
+  descriptor reads after ENABLE is cleared, the transfer code of a job whose
+  two transfers both fail, CONS behind a full completion ring and record
+  writes that meet at a 4 KiB boundary.
 
 ## Measured results
 
@@ -126,7 +130,9 @@ The results below were measured by the make target named in each row.
 | Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options | every frame | `make frames` |
 | Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds | 33 of 33 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | AXI4 manager rules of section 2.4 on every top-level run (client IDs, burst lengths and splits, transfer order per ID, write strobes, stop after an error, HARQ read after write-back), with a memory that reorders responses across IDs, interleaves read data and stalls every channel | every run passes the checker, including 9 runs with the widest memory freedom (`axi_free_*`) | every run | `make test-top` |
-| Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6 | 11 of 11 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`) |
+| Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6, each completion burst a write of its own | 13 of 13 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`, `cpl_page_ref*`) |
+| Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
+| Descriptors CONS runs ahead of the records of its ring behind a full completion ring of 4 entries, decode and encode ring | 23 and 43 on the default build, 24 and 18 on the build without options | at most 25 and 44, 20 for the encode ring without the encoder (section 4.3) | `make test-top` (`cpl_full_cons*`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.286 +/- 0.009 dB (fixed 0.822 dB, float 0.536 dB, 2,000 to 4,000 frames a point) | <= 0.3 dB with gap + 2 sd | `make accuracy` (about 2 hours on 3 processes) |
 | Line, branch and cover-point coverage of `rtl/*.sv` | 97.47 % of lines (925 of 949 points), 98.21 % of branches (1,704 of 1,735), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
@@ -181,18 +187,8 @@ The results below were measured by the make target named in each row.
   start at zero. The wiring between the fetch and completion parts inside
   `ptd_job_queue` and the interrupt unit are checked only in simulation by
   `ptd_jq_order_chk`.
-* The interrupt reference (`+irq_ref`) is exercised by 11 runs. A completion
-  write cut at 32 beats or a 4 KiB boundary and two writes that happen to
-  meet at such a boundary look the same at the ports, and the reference
-  takes them as one write. The specification does not separate the two
-  cases. The memory model of the testbench does not check that bursts of
-  one ID keep transfer order.
-* The specification does not give a bound on a descriptor read that is
-  issued after ENABLE is cleared (software waits for ACTIVE), nor the
-  transfer code in DETAIL when two transfers of one job fail in the same
-  cycle. How far CONS runs ahead of completion behind a full completion ring
-  depends on queue depths, which are given in section 4.1 but not as a
-  single figure.
+* The memory model of the testbench does not check that bursts of one ID
+  keep transfer order.
 * `make synth` of the current tree fails setup by 729.1 ps before
   placement, on 1,072 macro write-data pins of `u_ext_store`. The
   hard-decision slices write one bit spread over the 32 data pins of a
