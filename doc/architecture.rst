@@ -147,12 +147,13 @@ T of the next record. Taking assigns the slot and the phase, and the record is
 stored in a 16-entry ``ptd_ram_1r1w``.
 
 A write covers the waiting records from the issue pointer, at most eight and
-never past the ring end. It starts at once when no record write is in flight,
-and otherwise when eight records wait, when they reach the ring end, or when
-no job has been taken for 48 cycles. Records therefore share bursts when they
-arrive faster than one write round trip, and the last records of a stream are
-not held for a whole round trip. The 48 cycles exceed the 33-cycle job period
-of a K = 504 encode stream. Responses
+never past the ring end or a 4 KiB boundary, so the DMA never splits it and
+every write has one response. It starts at once when no record write is in
+flight, and otherwise when eight records wait, when they reach the ring end
+or the boundary, or when no job has been taken for 48 cycles. Records
+therefore share bursts when they arrive faster than one write round trip,
+and the last records of a stream are not held for a whole round trip. The 48
+cycles exceed the 33-cycle job period of a K = 504 encode stream. Responses
 return in request order. An OKAY response retires the write's records one per
 cycle, advancing CPL_PROD and strobing ``ptd_jq_irq``, so interrupts count
 only records whose write has been acknowledged.
@@ -299,6 +300,12 @@ to 30.6 cycles with 8 in flight. Every buffer is a ``ptd_ram_1r1w``. The
 8 KiB buffers map onto eight 128x64 fakeregfile macros, 4 KiB onto four
 128x64, 2 KiB onto four 64x64 and 1 KiB onto six 32x46, 50 macros in all.
 The transfer tables and tag FIFOs are flops, about 107 bits per slot.
+
+The buffer size and slot count of every client come from the functions
+``dma_rd_buf_beats``, ``dma_rd_slots``, ``dma_wr_buf_beats`` and
+``dma_wr_slots`` of ``ptd_pkg``, which the layout wrappers in ``syn/`` use
+too. Slot and buffer pointers wrap by overflow, so both counts must be powers
+of two, and each client stops elaboration with an error when one is not.
 
 4.5 Errors and reset
 --------------------
