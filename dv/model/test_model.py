@@ -291,6 +291,77 @@ def test_decoder_against_scalar():
             assert list(fast["hd"]) == [int(v < 0) for v in history[h]]
 
 
+def test_core_lanes_match_single():
+    rng = np.random.default_rng(13)
+    for memory, fb, ff in CODES + [(3, 0xD, 0xD)]:
+        trellis = decoder.Trellis(fb, ff)
+        for steps in (10, 33, 96):
+            lanes = 5
+            ls = rng.integers(-31, 32, (steps, lanes))
+            la = rng.integers(-63, 64, (steps, lanes))
+            lp = rng.integers(-31, 32, (steps, lanes))
+            alpha0 = rng.integers(-300, 300, (lanes, 8))
+            ends = rng.integers(-300, 300, (-(-steps // 32), lanes, 8))
+            together = decoder.siso_core(trellis, ls, la, lp, alpha0, ends)
+            for lane in range(lanes):
+                one = decoder.siso_core(trellis, ls[:, lane:lane + 1], la[:, lane:lane + 1],
+                                        lp[:, lane:lane + 1], alpha0[lane:lane + 1], ends[:, lane:lane + 1])
+                assert np.array_equal(together[0][:, lane], one[0][:, 0])
+                assert np.array_equal(together[1][:, lane], one[1][:, 0])
+                assert np.array_equal(together[2][lane], one[2][0])
+                assert np.array_equal(together[3][:, lane], one[3][:, 0])
+
+
+def test_batch_matches_single():
+    # frames at several noise levels, so they stop at different half-iterations
+    rng = np.random.default_rng(14)
+    settings = (
+        # k, windows, code, scale, half_limit, min_half, stab_en, crc_len
+        (40, 1, CODES[0], [12] * 32, 6, 0, False, 0),
+        (104, 0, CODES[1], list(range(8, 16)) + [16] * 24, 8, 2, True, 0),
+        (200, 2, CODES[2], [16, 4] * 16, 5, 0, False, 8),
+        (512, 4, CODES[4], [8, 9, 10, 11, 12, 13] + [14] * 26, 12, 3, True, 16),
+        (1024, 8, CODES[0], [11] * 32, 10, 0, True, 24),
+        (6144, 0, CODES[0], [8, 9, 10, 11, 12, 13] + [14] * 26, 3, 0, False, 0),
+    )
+    polys = {0: 0, 8: 0x9B, 16: 0x1021, 24: 0x864CFB}
+    for k, windows, (memory, fb, ff), scale, half_limit, min_half, stab_en, crc_len in settings:
+        pi = qpp.qpp_permutation(k, *qpp.qpp_coefficients(k))
+        frames = []
+        for ebn0_db in (-1.0, 0.0, 0.5, 1.0, 2.0):
+            payload = rng.integers(0, 2, k - crc_len)
+            bits = np.array(crc.crc_attach(payload, crc_len, polys[crc_len]) if crc_len else payload, dtype=np.uint8)
+            w = encoder.circular_buffer(bits, k, memory, fb, ff, pi)
+            e = ratematch.ncb_of(k, memory)
+            sigma = np.sqrt(1.0 / (2.0 * (k / e) * 10.0 ** (ebn0_db / 10.0)))
+            llr = np.clip(np.round(4.0 * 2.0 * (1.0 - 2.0 * w + sigma * rng.standard_normal(e)) / sigma ** 2),
+                          -128, 127).astype(np.int64)
+            frames.append(ratematch.dec_input(ratematch.derate(llr, k, memory, 0, 1, 1, 0, 0), 0))
+        args = (k, memory, fb, ff, pi, windows, scale, half_limit, min_half, stab_en, crc_len, polys[crc_len])
+        batch = decoder.decode(np.stack(frames), *args)
+        used = set()
+        for i, d in enumerate(frames):
+            single = decoder.decode(d, *args)
+            assert set(single) == set(batch)
+            for key, value in single.items():
+                assert np.array_equal(batch[key][i], value), (k, windows, i, key)
+            used.add(int(single["half_used"]))
+        if min_half < half_limit and (stab_en or crc_len):
+            assert len(used) > 1, (k, used)
+
+
+def test_float_batch_matches_single():
+    rng = np.random.default_rng(15)
+    k = 160
+    pi = qpp.qpp_permutation(k, *qpp.qpp_coefficients(k))
+    for memory, fb, ff in CODES[:2]:
+        lams = np.stack([noisy_input(rng, k, memory, fb, ff, pi, ebn0_db)[1] for ebn0_db in (-1.0, 0.0, 1.0)])
+        for options in (dict(), dict(bcjr=False), dict(maxlog=True, scale=[0.75] * 4)):
+            batch = floatmap.decode_float(lams, k, memory, fb, ff, pi, 4, **options)
+            for i, lam in enumerate(lams):
+                assert np.array_equal(batch[i], floatmap.decode_float(lam, k, memory, fb, ff, pi, 4, **options)[0])
+
+
 def test_round_trip():
     rng = np.random.default_rng(8)
     for k, windows, (memory, fb, ff) in ((40, 1, CODES[0]), (40, 4, CODES[1]), (1024, 8, CODES[0]),

@@ -30,8 +30,7 @@ def _bits(value):
 class Trellis:
     """Branch labels of the eight-state trellis for one polynomial pair.
 
-    Branches are listed by (state, a), index 2 s + a. The forward order lists
-    the two branches into each state d as (d >> 1) and (d >> 1) + 4.
+    Branches are listed by (state, a), index 2 s + a.
     """
 
     def __init__(self, poly_fb, poly_ff):
@@ -58,17 +57,11 @@ class Trellis:
         self.u0 = np.flatnonzero(self.inp == 0)
         self.u1 = np.flatnonzero(self.inp == 1)
 
-        # forward order: predecessors of state d
-        fwd_src, fwd_label = [], []
-        for d in range(STATES):
-            for r3 in range(2):
-                s = (d >> 1) + 4 * r3
-                b = 2 * s + (d & 1)
-                assert self.dst[b] == d
-                fwd_src.append(s)
-                fwd_label.append(self.label[b])
-        self.fwd_src = np.array(fwd_src)
-        self.fwd_label = np.array(fwd_label)
+        # branches of each label, none for two labels when POLY_FF = POLY_FB
+        self.label_groups = [np.flatnonzero(self.label == lab) for lab in range(4)]
+
+        # the SISO cores rely on branch 2 s + a leading to state a + 2 (s & 3)
+        assert np.array_equal(self.dst, self.src % 4 * 2 + np.arange(2 * STATES) % 2)
 
         # tail steps take the a = 0 branch of every state
         self.tail_dst = self.dst[0::2]
@@ -114,13 +107,40 @@ def tail_beta(lt, lq, memory, poly_fb, poly_ff):
 # =============================================================================
 # SISO core
 # =============================================================================
+# Metrics are held state by state with the lanes last, so every step works on
+# contiguous rows. Branch 2 s + a of state s = 4 r3 + j leads to state 2 j + a,
+# so a (16, L) block of branch metrics viewed as (2, 4, 2, L) lines up with
+# the predecessors (r3, j) and the successors (j, a) without a gather.
+
+METRIC = np.int32
+NO_PATH = -(1 << 30)
+
+
+def _forward_step(trellis, alpha, labels, out):
+    cand = alpha.reshape(2, 4, 1, -1) + labels[trellis.label].reshape(2, 4, 2, -1)
+    np.maximum(cand[0], cand[1], out=out.reshape(4, 2, -1))
+
+
+def _backward_step(trellis, beta, labels):
+    cand = beta.reshape(1, 4, 2, -1) + labels[trellis.label].reshape(2, 4, 2, -1)
+    return np.maximum(cand[:, :, 0], cand[:, :, 1]).reshape(STATES, -1)
+
+
+def _lapp_step(trellis, alpha, labels, beta_next):
+    # best path of each label, then the label metric added once
+    paths = (alpha.reshape(2, 4, 1, -1) + beta_next.reshape(1, 4, 2, -1)).reshape(2 * STATES, -1)
+    best = [np.max(paths[group], axis=0, initial=NO_PATH) + metric
+            for group, metric in zip(trellis.label_groups, labels)]
+    return np.maximum(best[0], best[1]) - np.maximum(best[2], best[3])
+
 
 def siso_core(trellis, ls, la, lp, alpha0, beta_ends):
     """Run L windows of S steps side by side.
 
     ls, la, lp are (S, L), alpha0 is (L, 8) and beta_ends is (N, L, 8).
     Returns lapp and lsa as (S, L), alpha_end as (L, 8) and beta_starts as
-    (N, L, 8), all exact integers.
+    (N, L, 8), all exact integers. The metrics fit in 32 bits because a step
+    adds at most 2^15 and a window has at most 6,144 steps.
     """
     steps, lanes = ls.shape
     subwins = -(-steps // SUBWIN)
@@ -128,41 +148,45 @@ def siso_core(trellis, ls, la, lp, alpha0, beta_ends):
     last_len = steps - SUBWIN * (subwins - 1)
 
     lsa = sat(np.asarray(ls, dtype=np.int64) + la, LSA_BITS)
-    gamma = _gamma4(lsa, lp)
+    lp = np.asarray(lp, dtype=np.int64)
+
+    # label metrics in the order of _gamma4
+    labels = np.zeros((padded, 4, lanes), dtype=METRIC)
+    labels[:steps, 0] = lsa + lp
+    labels[:steps, 1] = lsa
+    labels[:steps, 2] = lp
 
     # forward recursion
-    gamma_fwd = gamma[..., trellis.fwd_label]
-    alpha = np.empty((steps + 1, lanes, STATES), dtype=np.int64)
-    alpha[0] = alpha0
+    alpha = np.zeros((padded + 1, STATES, lanes), dtype=METRIC)
+    alpha[0] = np.asarray(alpha0).T
     for k in range(steps):
-        cand = alpha[k][:, trellis.fwd_src] + gamma_fwd[k]
-        np.maximum(cand[:, 0::2], cand[:, 1::2], out=alpha[k + 1])
+        _forward_step(trellis, alpha[k], labels[k], alpha[k + 1])
+    alpha_end = alpha[steps].T.astype(np.int64)
 
-    # backward recursion, all sub-windows at once
-    gamma_bwd = np.zeros((padded, lanes, 2 * STATES), dtype=np.int64)
-    gamma_bwd[:steps] = gamma[..., trellis.label]
-    gamma_bwd = gamma_bwd.reshape(subwins, SUBWIN, lanes, 2 * STATES)
-    gamma_bwd = gamma_bwd.transpose(1, 0, 2, 3).reshape(SUBWIN, subwins * lanes, 2 * STATES)
-    beta = np.array(beta_ends, dtype=np.int64).reshape(subwins * lanes, STATES)
-    beta_next = np.empty((SUBWIN, subwins * lanes, STATES), dtype=np.int64)
+    # sub-windows side by side: (step in sub-window, row, sub-window x lane)
+    def by_subwin(x):
+        rows = x.shape[1]
+        x = x.reshape(subwins, SUBWIN, rows, lanes).transpose(1, 2, 0, 3)
+        return x.reshape(SUBWIN, rows, subwins * lanes)
+
+    # backward recursion and a posteriori LLR, all sub-windows at once
+    labels = by_subwin(labels)
+    alpha = by_subwin(alpha[:padded])
+    beta = np.asarray(beta_ends).transpose(2, 0, 1).reshape(STATES, subwins * lanes).astype(METRIC)
+    lapp = np.empty((SUBWIN, subwins * lanes), dtype=METRIC)
     full_rows = (subwins - 1) * lanes
     for t in range(SUBWIN - 1, -1, -1):
-        beta_next[t] = beta
-        cand = beta[:, trellis.dst] + gamma_bwd[t]
-        new = np.maximum(cand[:, 0::2], cand[:, 1::2])
+        lapp[t] = _lapp_step(trellis, alpha[t], labels[t], beta)
+        new = _backward_step(trellis, beta, labels[t])
         if t >= last_len:
             # short last sub-window has not started yet
-            beta[:full_rows] = new[:full_rows]
+            beta[:, :full_rows] = new[:, :full_rows]
         else:
             beta = new
-    beta_starts = beta.reshape(subwins, lanes, STATES)
-    beta_next = beta_next.reshape(SUBWIN, subwins, lanes, STATES)
-    beta_next = beta_next.transpose(1, 0, 2, 3).reshape(padded, lanes, STATES)[:steps]
+    beta_starts = beta.reshape(STATES, subwins, lanes).transpose(1, 2, 0).astype(np.int64)
 
-    # a posteriori LLR
-    metric = alpha[:steps][..., trellis.src] + gamma[..., trellis.label] + beta_next[..., trellis.dst]
-    lapp = metric[..., trellis.u0].max(axis=-1) - metric[..., trellis.u1].max(axis=-1)
-    return lapp, lsa, alpha[steps].copy(), beta_starts
+    lapp = lapp.reshape(SUBWIN, subwins, lanes).transpose(1, 0, 2).reshape(padded, lanes)[:steps]
+    return lapp.astype(np.int64), lsa, alpha_end, beta_starts
 
 
 def extrinsic(lapp, lsa, scale):

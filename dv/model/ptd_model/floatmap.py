@@ -26,37 +26,81 @@ def _tail(lt, lq, memory, trellis):
     return beta - beta.max(axis=1, keepdims=True)
 
 
+# =============================================================================
+# Constituent decoders
+# =============================================================================
+# Arrays are step, state, frame, so every step works on contiguous rows.
+# Branch 2 s + a of state s = 4 r3 + j leads to state 2 j + a, so a block of
+# 16 branch values viewed as (2, 4, 2, B) lines up with the predecessors
+# (r3, j) and the successors (j, a). Branch values are expanded from the four
+# labels one block of steps at a time to bound the memory.
+
+BLOCK = 256
+
+
+def _label_metrics(ls, la, lp):
+    """Ls + La as (B, K) and the label metrics as (K, 4, B)."""
+    lsa = ls + la
+    return lsa, _gamma4(lsa.T, lp.T).transpose(0, 2, 1)
+
+
+def _sweep(trellis, labels, alpha0, beta_end, ops, lapp_of):
+    """Forward and backward recursions and the a posteriori LLR (K, B).
+
+    ops gives the domain: combine (metric with branch), pair (two paths into
+    a state) and normalize (one step of metrics, in place). lapp_of takes the
+    metrics before, the labels and the metrics after a block of steps.
+    """
+    combine, pair, normalize = ops
+    steps, _, batch = labels.shape
+    blocks = [(lo, min(lo + BLOCK, steps)) for lo in range(0, steps, BLOCK)]
+    cand = np.empty((2, 4, 2, batch))
+
+    # forward recursion
+    alpha = np.empty((steps + 1, STATES, batch))
+    alpha[0] = alpha0
+    for lo, hi in blocks:
+        branch = labels[lo:hi][:, trellis.label]
+        for k in range(lo, hi):
+            combine(alpha[k].reshape(2, 4, 1, batch), branch[k - lo].reshape(2, 4, 2, batch), out=cand)
+            pair(cand[0], cand[1], out=alpha[k + 1].reshape(4, 2, batch))
+            normalize(alpha[k + 1])
+
+    # backward recursion and a posteriori LLR, last block first
+    lapp = np.empty((steps, batch))
+    after = beta_end
+    for lo, hi in reversed(blocks):
+        n = hi - lo
+        branch = labels[lo:hi][:, trellis.label]
+        beta = np.empty((n + 1, STATES, batch))
+        beta[n] = after
+        for t in range(n - 1, -1, -1):
+            combine(beta[t + 1].reshape(1, 4, 2, batch), branch[t].reshape(2, 4, 2, batch), out=cand)
+            pair(cand[:, :, 0], cand[:, :, 1], out=beta[t].reshape(2, 4, batch))
+            normalize(beta[t])
+        after = beta[0]
+        lapp[lo:hi] = lapp_of(alpha[lo:hi], labels[lo:hi], beta[1:])
+    return lapp
+
+
 def siso_logmap(trellis, ls, la, lp, beta_end, maxlog=False):
     """Whole-block log-MAP of one constituent; arrays are (B, K)."""
     pair = np.maximum if maxlog else np.logaddexp
-    batch, steps = ls.shape
-    lsa = ls + la
-    gamma = _gamma4(lsa, lp)
+    lsa, labels = _label_metrics(ls, la, lp)
+    alpha0 = np.full((STATES, ls.shape[0]), -np.inf)
+    alpha0[0] = 0.0
 
-    # forward recursion from state 0
-    gamma_fwd = gamma[..., trellis.fwd_label]
-    alpha = np.empty((steps + 1, batch, STATES))
-    alpha[0] = -np.inf
-    alpha[0, :, 0] = 0.0
-    for k in range(steps):
-        cand = alpha[k][:, trellis.fwd_src] + gamma_fwd[:, k]
-        a = pair(cand[:, 0::2], cand[:, 1::2])
-        alpha[k + 1] = a - a.max(axis=1, keepdims=True)
+    def normalize(x):
+        x -= x.max(axis=0)
 
-    # backward recursion from the tail
-    gamma_bwd = gamma[..., trellis.label]
-    beta = np.empty((steps + 1, batch, STATES))
-    beta[steps] = beta_end
-    for k in range(steps - 1, -1, -1):
-        cand = beta[k + 1][:, trellis.dst] + gamma_bwd[:, k]
-        b = pair(cand[:, 0::2], cand[:, 1::2])
-        beta[k] = b - b.max(axis=1, keepdims=True)
+    def lapp_of(alpha, labels, beta):
+        n, _, batch = alpha.shape
+        metric = (alpha.reshape(n, 2, 4, 1, batch) + labels[:, trellis.label].reshape(n, 2, 4, 2, batch)
+                  + beta.reshape(n, 1, 4, 2, batch))
+        metric = metric.reshape(n, 2 * STATES, batch)
+        return pair.reduce(metric[:, trellis.u0], axis=1) - pair.reduce(metric[:, trellis.u1], axis=1)
 
-    # a posteriori LLR
-    metric = (alpha[:steps][..., trellis.src] + gamma_bwd.transpose(1, 0, 2)
-              + beta[1:][..., trellis.dst])
-    lapp = (pair.reduce(metric[..., trellis.u0], axis=-1)
-            - pair.reduce(metric[..., trellis.u1], axis=-1))
+    lapp = _sweep(trellis, labels, alpha0, beta_end.T, (np.add, pair, normalize), lapp_of)
     return lapp.T, lsa
 
 
@@ -67,35 +111,26 @@ def siso_bcjr(trellis, ls, la, lp, beta_end):
     as fast. Metrics are normalized at every step. Lapp is limited to
     +/-LAPP_LIMIT because a probability that small underflows in float64.
     """
-    batch, steps = ls.shape
-    lsa = ls + la
-    gamma = _gamma4(lsa, lp)
-    gamma = np.exp(gamma - gamma.max(axis=-1, keepdims=True)).transpose(1, 0, 2)
+    lsa, labels = _label_metrics(ls, la, lp)
+    labels = np.exp(labels - labels.max(axis=1, keepdims=True))
+    alpha0 = np.zeros((STATES, ls.shape[0]))
+    alpha0[0] = 1.0
+    end = np.exp(beta_end.T)
 
-    # forward recursion from state 0
-    gamma_fwd = np.ascontiguousarray(gamma[..., trellis.fwd_label])
-    alpha = np.empty((steps + 1, batch, STATES))
-    alpha[0] = 0.0
-    alpha[0, :, 0] = 1.0
-    for k in range(steps):
-        cand = alpha[k][:, trellis.fwd_src] * gamma_fwd[k]
-        a = cand[:, 0::2] + cand[:, 1::2]
-        alpha[k + 1] = a / a.sum(axis=1, keepdims=True)
+    def normalize(x):
+        x /= x.sum(axis=0)
 
-    # backward recursion from the tail
-    gamma_bwd = np.ascontiguousarray(gamma[..., trellis.label])
-    beta = np.empty((steps + 1, batch, STATES))
-    end = np.exp(beta_end)
-    beta[steps] = end / end.sum(axis=1, keepdims=True)
-    for k in range(steps - 1, -1, -1):
-        cand = beta[k + 1][:, trellis.dst] * gamma_bwd[k]
-        b = cand[:, 0::2] + cand[:, 1::2]
-        beta[k] = b / b.sum(axis=1, keepdims=True)
+    def lapp_of(alpha, labels, beta):
+        # path sums of each label, then the label weight applied once
+        n, _, batch = alpha.shape
+        paths = alpha.reshape(n, 2, 4, 1, batch) * beta.reshape(n, 1, 4, 2, batch)
+        paths = paths.reshape(n, 2 * STATES, batch)
+        weight = [paths[:, group].sum(axis=1) * labels[:, lab]
+                  for lab, group in enumerate(trellis.label_groups)]
+        with np.errstate(divide="ignore"):
+            return np.log(weight[0] + weight[1]) - np.log(weight[2] + weight[3])
 
-    # a posteriori LLR
-    metric = alpha[:steps][..., trellis.src] * gamma_bwd * beta[1:][..., trellis.dst]
-    with np.errstate(divide="ignore"):
-        lapp = np.log(metric[..., trellis.u0].sum(axis=-1)) - np.log(metric[..., trellis.u1].sum(axis=-1))
+    lapp = _sweep(trellis, labels, alpha0, end / end.sum(axis=0), (np.multiply, np.add, normalize), lapp_of)
     return np.clip(lapp.T, -LAPP_LIMIT, LAPP_LIMIT), lsa
 
 
