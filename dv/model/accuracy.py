@@ -62,14 +62,19 @@ def chunk_seed(ebn0_db, chunk):
     return int.from_bytes(hashlib.sha256(text.encode()).digest()[:8], "little")
 
 
-def frames(ebn0_db, chunk, count, gain):
-    """Information bits, real LLRs and quantised 8-bit LLRs of one chunk."""
-    rng = np.random.default_rng(chunk_seed(ebn0_db, chunk))
+def frames(ebn0_db, chunks, gain):
+    """Information bits, real LLRs and quantised 8-bit LLRs of some chunks.
+
+    Each chunk draws its bits and then its noise from its own seed, so a
+    chunk holds the same frames whichever chunks it is decoded with.
+    """
     pi = qpp.qpp_permutation(K, F1, F2)
-    bits = rng.integers(0, 2, (count, K)).astype(np.uint8)
+    rngs = [np.random.default_rng(chunk_seed(ebn0_db, chunk)) for chunk in chunks]
+    bits = np.concatenate([rng.integers(0, 2, (CHUNK, K)).astype(np.uint8) for rng in rngs])
     tx = encoder.circular_buffer(bits, K, MEMORY, POLY_FB, POLY_FF, pi)
+    noise = np.concatenate([rng.standard_normal((CHUNK, E)) for rng in rngs])
     sigma = math.sqrt(1.0 / (2.0 * (K / E) * 10.0 ** (ebn0_db / 10.0)))
-    y = 1.0 - 2.0 * tx + sigma * rng.standard_normal(tx.shape)
+    y = 1.0 - 2.0 * tx + sigma * noise
     llr = 2.0 * y / sigma ** 2
     quantised = np.clip(np.round(gain * llr), -128, 127).astype(np.int64)
     return pi, bits, llr, quantised
@@ -136,9 +141,11 @@ def fixed_hd(variant, quantised, pi, scale, in_shift, dec_shift, windows):
         decoder.siso_core = CORE
 
 
-def run_chunk(task):
-    key, variant, ebn0_db, chunk, settings = task
-    pi, bits, llr, quantised = frames(ebn0_db, chunk, CHUNK, settings["gain"])
+def run_task(task):
+    """Decode the chunks of one task as one batch; one cache entry per chunk."""
+    key, variant, ebn0_db, chunks, settings = task
+    began = time.time()
+    pi, bits, llr, quantised = frames(ebn0_db, chunks, settings["gain"])
     scale = settings["scale"]
     if variant == "float":
         hd = floatmap.decode_float(llr, K, MEMORY, POLY_FB, POLY_FF, pi, HALVES)
@@ -148,10 +155,15 @@ def run_chunk(task):
     else:
         hd = fixed_hd(variant, quantised, pi, scale, settings["in_shift"], settings["dec_shift"],
                       settings["windows"])
-    wrong = hd != bits
-    failed = [int(i) for i in np.flatnonzero(wrong.any(axis=1))]
-    return dict(key=key, ebn0=ebn0_db, chunk=chunk, frames=CHUNK, failed=failed,
-                bit_errors=int(wrong.sum()))
+    seconds = (time.time() - began) / len(chunks)
+
+    entries = []
+    for n, chunk in enumerate(chunks):
+        wrong = hd[n * CHUNK:(n + 1) * CHUNK] != bits[n * CHUNK:(n + 1) * CHUNK]
+        failed = [int(i) for i in np.flatnonzero(wrong.any(axis=1))]
+        entries.append(dict(key=key, ebn0=ebn0_db, chunk=chunk, frames=CHUNK, failed=failed,
+                            bit_errors=int(wrong.sum()), seconds=round(seconds, 2)))
+    return entries
 
 
 # =============================================================================
@@ -228,9 +240,9 @@ def grid(text):
 
 def main():
     parser = argparse.ArgumentParser(description="FER against Eb/N0 for both decoder models.")
-    parser.add_argument("--frames", type=int, default=2000, help="frames per point")
-    parser.add_argument("--fixed-points", default="0.80:4000,0.85:4000,0.90", help="Eb/N0 points in dB")
-    parser.add_argument("--float-points", default="0.50:4000,0.55:4000", help="Eb/N0 points in dB")
+    parser.add_argument("--frames", type=int, default=10000, help="frames per point")
+    parser.add_argument("--fixed-points", default="0.775:0.85:0.025", help="Eb/N0 points in dB")
+    parser.add_argument("--float-points", default="0.50:0.575:0.025", help="Eb/N0 points in dB")
     parser.add_argument("--variant", default="fixed", choices=sorted(set(VARIANTS) - {"float"}))
     parser.add_argument("--scale", default=SCALE_DEFAULT,
                         help="SCALE per half-iteration in 1/16, comma list, last value repeats")
@@ -238,7 +250,8 @@ def main():
     parser.add_argument("--in-shift", type=int, default=0)
     parser.add_argument("--dec-shift", type=int, default=0)
     parser.add_argument("--windows", type=int, default=0)
-    parser.add_argument("--procs", type=int, default=3)
+    parser.add_argument("--procs", type=int, default=2)
+    parser.add_argument("--batch", type=int, default=8, help="chunks decoded together by one process")
     parser.add_argument("--cache", default="", help="JSON-lines file of chunk results")
     parser.add_argument("--out", default="accuracy.txt")
     args = parser.parse_args()
@@ -251,23 +264,27 @@ def main():
 
     tasks = []
     plan = {}
+    new_chunks = 0
     for role, text in (("float", args.float_points), ("fixed", args.fixed_points)):
         for ebn0_db, count in grid(text):
             count = count or args.frames
             chunks = -(-count // CHUNK)
             plan[(role, ebn0_db)] = chunks
-            for chunk in range(chunks):
-                if (keys[role], ebn0_db, chunk) not in cache:
-                    tasks.append((keys[role], variants[role], ebn0_db, chunk, settings))
+            missing = [c for c in range(chunks) if (keys[role], ebn0_db, c) not in cache]
+            new_chunks += len(missing)
+            for first in range(0, len(missing), args.batch):
+                tasks.append((keys[role], variants[role], ebn0_db, missing[first:first + args.batch], settings))
 
     began = time.time()
     if tasks:
         log = open(args.cache, "a") if args.cache else None
         with Pool(args.procs) as pool:
-            for entry in pool.imap_unordered(run_chunk, tasks):
-                cache[(entry["key"], entry["ebn0"], entry["chunk"])] = entry
+            for entries in pool.imap_unordered(run_task, tasks):
+                for entry in entries:
+                    cache[(entry["key"], entry["ebn0"], entry["chunk"])] = entry
+                    if log:
+                        log.write(json.dumps(entry) + "\n")
                 if log:
-                    log.write(json.dumps(entry) + "\n")
                     log.flush()
         if log:
             log.close()
@@ -281,8 +298,10 @@ def main():
         count = sum(e["frames"] for e in entries)
         frame_errors = sum(len(e["failed"]) for e in entries)
         bit_errors = sum(e["bit_errors"] for e in entries)
-        rows.append((ebn0_db, role, count, frame_errors, bit_errors))
+        seconds = sum(e.get("seconds", math.nan) for e in entries)
+        rows.append((ebn0_db, role, count, frame_errors, bit_errors, seconds))
         curves[role].append((ebn0_db, frame_errors / count, count))
+    shared = sorted({x for x, _, _ in curves["float"]} & {x for x, _, _ in curves["fixed"]})
 
     rng = np.random.default_rng(chunk_seed(0.0, -1))
     at_target = {role: crossing(points) for role, points in curves.items()}
@@ -302,13 +321,20 @@ def main():
         f"DEC_SHIFT {args.dec_shift}",
         f"Float: {VARIANTS['float']}",
         f"Frames: seed {SEED_NAME}, {CHUNK} frames a chunk, the same frames for every model",
-        f"Run time {elapsed:.0f} s on {args.procs} processes for {len(tasks)} new chunks",
+        f"Run time {elapsed:.0f} s on {args.procs} processes for {new_chunks} new chunks, "
+        f"{args.batch} chunks decoded together",
+        "Crossing: line fitted to log10(FER) over the two points on each side of the target, "
+        "weighted by frame errors",
+        f"Standard deviation: {BOOTSTRAPS} draws of every point's frame errors from the binomial "
+        "of its frames and FER, crossing fitted again for each draw",
         "",
-        "Eb/N0 dB  model  frames  frame errors  FER        BER",
+        "Eb/N0 dB  model  frames  frame errors  FER        BER        decode s",
     ]
-    for ebn0_db, role, count, frame_errors, bit_errors in rows:
-        lines.append(f"{ebn0_db:8.2f}  {role:<5}  {count:6d}  {frame_errors:12d}  "
-                     f"{frame_errors / count:.3e}  {bit_errors / (count * K):.3e}")
+    for ebn0_db, role, count, frame_errors, bit_errors, seconds in rows:
+        lines.append(f"{ebn0_db:8.3f}  {role:<5}  {count:6d}  {frame_errors:12d}  "
+                     f"{frame_errors / count:.3e}  {bit_errors / (count * K):.3e}  {seconds:8.0f}")
+    lines.append(f"Decode time of all points {sum(row[5] for row in rows):.0f} s, "
+                 "summed over processes from the chunk results")
     lines.append("")
     for role in ("float", "fixed"):
         value = at_target[role]
@@ -316,17 +342,27 @@ def main():
             lines.append(f"Eb/N0 at FER {TARGET_FER:g}, {role}: not bracketed by the points run")
         else:
             sigma = spread[role]
-            text = f" +/- {sigma:.3f}" if sigma is not None else ""
-            lines.append(f"Eb/N0 at FER {TARGET_FER:g}, {role}: {value:.3f}{text} dB")
-    if None not in at_target.values():
-        gap = at_target["fixed"] - at_target["float"]
-        sigma = math.hypot(spread["fixed"] or 0.0, spread["float"] or 0.0)
-        verdict = "PASS" if gap + 2 * sigma <= TARGET_GAP else "FAIL"
-        lines.append(f"Gap {gap:.3f} +/- {sigma:.3f} dB (one standard deviation) against a target of "
-                     f"{TARGET_GAP} dB: {verdict} (gap plus two standard deviations)")
-    else:
+            text = f" +/- {sigma:.4f}" if sigma is not None else " (standard deviation not measured)"
+            lines.append(f"Eb/N0 at FER {TARGET_FER:g}, {role}: {value:.4f}{text} dB")
+    if None in at_target.values():
         lines.append("Gap not measured: widen the Eb/N0 points")
         verdict = "FAIL"
+    elif None in spread.values():
+        lines.append("Gap not judged: the standard deviation of a crossing was not measured "
+                     "(too many resamplings without a crossing)")
+        verdict = "FAIL"
+    elif shared:
+        # both models decode the same frames at a shared point, so the two
+        # crossings are not independent and the root sum of squares is wrong
+        lines.append(f"Gap not judged: both curves hold the points {shared}")
+        verdict = "FAIL"
+    else:
+        gap = at_target["fixed"] - at_target["float"]
+        sigma = math.hypot(spread["fixed"], spread["float"])
+        verdict = "PASS" if gap + 2 * sigma <= TARGET_GAP else "FAIL"
+        lines.append(f"Gap {gap:.4f} +/- {sigma:.4f} dB (one standard deviation, root sum of squares of "
+                     f"the two curves) against a target of {TARGET_GAP} dB: {verdict} "
+                     "(gap plus two standard deviations)")
     report = "\n".join(lines) + "\n"
     with open(args.out, "w") as out:
         out.write(report)
