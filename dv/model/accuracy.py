@@ -273,7 +273,8 @@ def main():
             missing = [c for c in range(chunks) if (keys[role], ebn0_db, c) not in cache]
             new_chunks += len(missing)
             for first in range(0, len(missing), args.batch):
-                tasks.append((keys[role], variants[role], ebn0_db, missing[first:first + args.batch], settings))
+                batch = missing[first:first + args.batch]
+                tasks.append((keys[role], variants[role], ebn0_db, batch, settings))
 
     began = time.time()
     if tasks:

@@ -127,7 +127,7 @@ The results below were measured by the make target named in each row.
 | Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds | 33 of 33 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | AXI4 manager rules of section 2.4 on every top-level run (client IDs, burst lengths and splits, transfer order per ID, write strobes, stop after an error, HARQ read after write-back), with a memory that reorders responses across IDs, interleaves read data and stalls every channel | every run passes the checker, including 9 runs with the widest memory freedom (`axi_free_*`) | every run | `make test-top` |
 | Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6 | 11 of 11 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`) |
-| Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.286 +/- 0.009 dB (fixed 0.822 dB, float 0.536 dB, 2,000 to 4,000 frames a point) | <= 0.3 dB with gap + 2 sd | `make accuracy` (about 2 hours on 3 processes) |
+| Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
 | Line, branch and cover-point coverage of `rtl/*.sv` | 97.47 % of lines (925 of 949 points), 98.21 % of branches (1,704 of 1,735), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, bounded (abc bmc3): depth 24 on rings of 2 (first token of each ring), depth 19 on rings of 2 and 4 (reads and CONS only) | proof | `make formal` |
@@ -157,15 +157,17 @@ The results below were measured by the make target named in each row.
   which the burst rule of the specification (section 2.4) does not allow and
   which would not close the gap. No steady-state figure of a combining
   stream is measured.
-* The accuracy target is shown only at one standard deviation: 0.286 +/-
-  0.009 dB, so `make accuracy` reports FAIL under its rule of gap plus two
-  standard deviations. Two settings were tried (a flat scale of 12/16 gave
-  0.316 dB). The measured cause is the backward start of the 32-step
-  sub-windows: near the crossing most fixed-point failures are one to three
-  wrong bits in the last six steps of a sub-window. A 32-step warm-up
-  recursion before each sub-window removes most of these frame errors in the
-  model, but it adds a sub-window to every half-iteration (K/(2M) + 48 against
-  + 32) and a radix-4 unit per engine, and it is not in the design.
+* The accuracy target is met with little margin. The gap plus two standard
+  deviations is 0.291 dB against 0.3 dB, and the standard deviation covers
+  the binomial noise of the frame counts only, not the error of the line
+  fitted through four points of each curve (`dv/model/README.rst`, section
+  6). Most of the remaining loss comes from the backward start of the
+  32-step sub-windows. Near the crossing most fixed-point failures are one
+  to three wrong bits in the last six steps of a sub-window. A 32-step
+  warm-up recursion before each sub-window removes most of these frame
+  errors in the model, but it adds a sub-window to every half-iteration
+  (K/(2M) + 48 against + 32) and a radix-4 unit per engine, and it is not in
+  the design.
 * The half-iteration meets K/(2M) + 32 with no spare cycle. Only
   `make test-array` fails on the figure, and the top-level runs print it.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
