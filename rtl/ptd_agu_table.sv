@@ -316,15 +316,25 @@ module ptd_agu_table
     end
   end
 
-  // The map has no reset because load_start clears it before any entry can
-  // be granted
+  // The map is cleared in the cycle after load_start, from one flop per bank,
+  // so that the strobe does not drive all 6,144 flops. No entry is granted
+  // before the first table beat, several cycles later, so the map needs no
+  // reset. keep sits on each flop's block, because synthesis merges equal
+  // flops even when their nets are kept.
+  logic [SEEN_BANKS-1:0] seen_clear;
+
+  for (genvar bank = 0; bank < SEEN_BANKS; bank++) begin : g_seen_clear
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) seen_clear[bank] <= 1'b0;
+      else seen_clear[bank] <= load_start;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (load_start) begin
-      seen <= '0;
-    end else begin
-      for (int bank = 0; bank < SEEN_BANKS; bank++) begin
-        if (seen_set[bank]) seen[bank][seen_row[bank]] <= 1'b1;
-      end
+    for (int bank = 0; bank < SEEN_BANKS; bank++) begin
+      if (seen_clear[bank]) seen[bank] <= '0;
+      else if (seen_set[bank]) seen[bank][seen_row[bank]] <= 1'b1;
     end
   end
 

@@ -5,7 +5,8 @@
 module ptd_agu_chk
   import ptd_pkg::*;
 #(
-    parameter int unsigned PAIR_W = K_W - 1
+    parameter int unsigned PAIR_W   = K_W - 1,
+    parameter bit          TABLE_EN = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -195,9 +196,20 @@ module ptd_agu_chk
   assert property (addr_valid && !stream_table |-> !beat_conflict)
   else $error("FAIL: bank conflict in a natural or QPP beat");
 
+  // ===========================================================================
+  // Table duplicate map
+  // ===========================================================================
+  if (TABLE_EN) begin : g_table_chk
+    a_seen_clear_quiet :
+    assert property (g_table.u_table.seen_clear != '0 |-> g_table.u_table.b_pending == '0)
+    else $error("FAIL: table entry pending while the duplicate map is cleared");
+  end
+
 endmodule
 
-bind ptd_agu ptd_agu_chk u_chk (
+bind ptd_agu ptd_agu_chk #(
+    .TABLE_EN(TABLE_EN)
+) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .job_in_valid  (job_in.valid),
