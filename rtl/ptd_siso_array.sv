@@ -155,8 +155,6 @@ module ptd_siso_array
   // the per-engine copies must not be merged by synthesis.
   logic                                           en_ctl;
   logic                                           en_next;
-
-  (* keep *)
   logic         [   ENGINES-1:0]                  engine_en;
 
   assign run_start = half.half_start && (state == ARRAY_IDLE);
@@ -283,13 +281,19 @@ module ptd_siso_array
                                           (pairs_taken[PAIR_IN_ROW_W] ^ row_end)];
   assign en_next = (!need_beat_next || beat_ok_next) && (held_count_next != SLOT_CNT_W'(SLOTS));
 
+  // keep sits on each flop's block, because synthesis merges equal flops even
+  // when their nets are kept
+  (* keep *)
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      en_ctl    <= 1'b1;
-      engine_en <= '1;
-    end else begin
-      en_ctl    <= en_next;
-      engine_en <= {ENGINES{en_next}};
+    if (!rst_n) en_ctl <= 1'b1;
+    else en_ctl <= en_next;
+  end
+
+  for (genvar w = 0; w < ENGINES; w++) begin : g_engine_en
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) engine_en[w] <= 1'b1;
+      else engine_en[w] <= en_next;
     end
   end
 
