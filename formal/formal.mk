@@ -10,11 +10,14 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 
 FORMAL_AGU_TASKS := k64_m1 k56_m1 k48_m1 k40_m1 k64_m2 k56_m2 k48_m2 \
                     k40_m2 k64_m4 k56_m4 k48_m4 k40_m4 k64_m8 k48_m8
-FORMAL_JQ_TASKS  := fetch2 cpl4 fetch4 fetch_live2 cpl2 cpl_live2
+FORMAL_JQ_LONG   := fetch_live2 cpl2 cpl4 cpl_live2
+FORMAL_JQ_SHORT  := fetch4 fetch2
 
-# The longest runs come first, so a parallel make ends sooner
-FORMAL_RUNS := $(addprefix ptd_jq.,$(FORMAL_JQ_TASKS)) \
-               $(addprefix ptd_agu.,$(FORMAL_AGU_TASKS))
+# The longest runs come first, so a parallel make ends sooner. The fetch
+# proofs take about a minute and go last.
+FORMAL_RUNS := $(addprefix ptd_jq.,$(FORMAL_JQ_LONG)) \
+               $(addprefix ptd_agu.,$(FORMAL_AGU_TASKS)) \
+               $(addprefix ptd_jq.,$(FORMAL_JQ_SHORT))
 
 .PHONY: formal
 formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .pass,$(FORMAL_RUNS)))

@@ -1,10 +1,10 @@
 # =============================================================================
 # ptd_jq.sby : job queue proofs, split at the job tokens
 # =============================================================================
-# The bounded depths are limited by run time. The first job token can leave
-# at step 22, so fetch2 covers the first token of each ring and fetch4 only
-# the read and CONS properties. Registers without a reset start at zero,
-# which drops the unread descriptor bits from the model.
+# The fetch tasks are k-induction proofs, which close at depth 3 with the
+# invariants of ptd_jq_formal. The other bounded depths are limited by run
+# time. Registers without a reset start at zero, which drops the unread
+# descriptor bits from the model.
 
 [tasks]
 fetch2
@@ -15,10 +15,10 @@ fetch_live2
 cpl_live2
 
 [options]
-fetch2: mode bmc
-fetch2: depth 24
-fetch4: mode bmc
-fetch4: depth 19
+fetch2: mode prove
+fetch2: depth 3
+fetch4: mode prove
+fetch4: depth 3
 cpl2: mode prove
 cpl4: mode bmc
 cpl4: depth 25
@@ -27,8 +27,8 @@ fetch_live2: depth 60
 cpl_live2: mode prove
 
 [engines]
-fetch2: abc bmc3
-fetch4: abc bmc3
+fetch2: smtbmc yices
+fetch4: smtbmc yices
 cpl2: abc pdr
 cpl4: abc bmc3
 fetch_live2: abc bmc3

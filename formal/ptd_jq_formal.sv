@@ -503,4 +503,472 @@ module ptd_jq_formal
     end
   end
 
+  // ===========================================================================
+  // Invariants for the induction
+  // ===========================================================================
+  // The properties above are proven by k-induction. The invariants below tie
+  // the design's own state to the models of this harness, so that the
+  // induction step cannot start from a state the design never reaches.
+  localparam int unsigned ENTRY_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned ENTRY_FILL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(BURST_DESCS + 1);
+  localparam int unsigned ROOM_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned BEAT_W = $clog2(DESC_BEATS);
+  localparam int unsigned XFER_BEATS_W = $clog2(BURST_DESCS * DESC_BEATS);
+  localparam int unsigned XFER_SLOT_W = $clog2(RD_TRANSFERS);
+  localparam int unsigned XFER_FILL_W = $clog2(RD_TRANSFERS + 1);
+  localparam int unsigned HELD_W = $clog2(QUEUE_DEPTH + 2 * CHECKERS + 2);
+  localparam int unsigned ROWS = QUEUE_DEPTH * DESC_BEATS;
+  localparam logic [1:0] CHECK_IDLE = 2'd0;
+  localparam logic [1:0] CHECK_TEST = 2'd1;
+  localparam logic [1:0] CHECK_QPP = 2'd2;
+  localparam logic [1:0] CHECK_DONE = 2'd3;
+
+  typedef struct packed {
+    ring_e              ring;
+    ring_idx_t          first;
+    logic [COUNT_W-1:0] count;
+    logic               drop;
+  } transfer_t;
+
+  // ===========================================================================
+  // Expected contents
+  // ===========================================================================
+  function automatic logic [1:0] sort_of(input beat_t beat);
+    return beat[DESC_TAG*8+TAG_W-1-:2];
+  endfunction
+
+  // The kind is taken from the beat itself, so only the tag's slot and flip
+  // and the shape of the descriptor are checked
+  function automatic logic beat_right(input logic ring, input beat_t beat, input open_t job);
+    logic [1:0] sort;
+    sort = sort_of(beat);
+    return beat == first_beat(ring, sort, tag_of(sort, job.flip, ring, job.index));
+  endfunction
+
+  // Checker job register after capture
+  function automatic job_t fetched_job(input logic ring, input logic [1:0] sort, input open_t job);
+    job_t fetched;
+    fetched              = '0;
+    fetched.ring         = ring_e'(ring);
+    fetched.ring_index   = ring_idx_t'(job.index);
+    fetched.tag          = 32'(tag_of(sort, job.flip, ring, job.index));
+    fetched.op           = ring ? OP_ENCODE : OP_DECODE;
+    fetched.k            = (sort == KIND_BAD_K) ? '0 : K_W'(40);
+    fetched.windows      = WIN_COUNT_W'(1);
+    fetched.memory       = 2'd3;
+    fetched.ilv_mode     = ILV_QPP;
+    fetched.poly_fb      = 4'b1011;
+    fetched.poly_ff      = 4'b1101;
+    fetched.f1           = (sort == KIND_BAD_QPP) ? K_W'(2) : K_W'(3);
+    fetched.f2           = K_W'(10);
+    fetched.e            = (sort == KIND_BAD_E) ? '0 : E_W'(120);
+    fetched.punct_mask   = MASK_W'(1);
+    fetched.punct_period = PERIOD_W'(1);
+    fetched.half_limit   = HALF_W'(8);
+    return fetched;
+  endfunction
+
+  // Checker job register with its result
+  function automatic job_t checked_job(input logic ring, input logic [1:0] sort, input open_t job);
+    job_t checked;
+    checked = fetched_job(ring, sort, job);
+    unique case (sort)
+      KIND_GOOD: begin
+        checked.status    = ST_OK;
+        checked.err_field = 8'(FLD_NONE);
+      end
+      KIND_BAD_K: begin
+        checked.status    = ST_BAD_FIELD;
+        checked.err_field = 8'(FLD_K);
+      end
+      KIND_BAD_QPP: begin
+        checked.status    = ST_BAD_FIELD;
+        checked.err_field = 8'(FLD_QPP);
+      end
+      default: begin
+        checked.status    = ST_BAD_FIELD;
+        checked.err_field = 8'(FLD_E);
+      end
+    endcase
+    return checked;
+  endfunction
+
+  function automatic job_t failed_job(input logic ring, input open_t job, input logic [1:0] resp);
+    job_t failed;
+    failed            = '0;
+    failed.ring       = ring_e'(ring);
+    failed.ring_index = ring_idx_t'(job.index);
+    failed.status     = ST_FETCH_ERR;
+    failed.err_field  = {2'b00, resp, XFER_DESC};
+    return failed;
+  endfunction
+
+  // ===========================================================================
+  // Design state
+  // ===========================================================================
+  ring_idx_t [      RINGS-1:0]                        fetch_index;
+  logic      [      RINGS-1:0][        ROOM_W-1:0]    reserved;
+  transfer_t [RD_TRANSFERS-1:0]                       transfer;
+  logic      [RD_TRANSFERS-1:0]                       transfer_live;
+  logic      [ XFER_SLOT_W-1:0]                       xfer_head;
+  logic      [ XFER_SLOT_W-1:0]                       xfer_tail;
+  logic      [ XFER_FILL_W-1:0]                       xfer_fill;
+  logic                                               req_pending;
+  logic      [XFER_BEATS_W-1:0]                       xfer_beats;
+  ring_idx_t                                          push_index;
+
+  ring_idx_t [      RINGS-1:0][   QUEUE_DEPTH-1:0]    entry_index;
+  logic      [      RINGS-1:0][   QUEUE_DEPTH-1:0]    entry_err;
+  logic      [      RINGS-1:0][       ENTRY_W-1:0]    entry_head;
+  logic      [      RINGS-1:0][       ENTRY_W-1:0]    entry_tail;
+  logic      [      RINGS-1:0][  ENTRY_FILL_W-1:0]    entry_fill;
+  beat_t     [      RINGS-1:0][          ROWS-1:0]    queue_row;
+  logic      [      RINGS-1:0]                        reading;
+  logic      [      RINGS-1:0][        BEAT_W-1:0]    read_beat;
+  logic      [      RINGS-1:0]                        capture;
+  logic      [      RINGS-1:0][        BEAT_W-1:0]    capture_beat;
+  logic      [      RINGS-1:0]                        capture_last;
+  beat_t     [      RINGS-1:0]                        row_data;
+  beat_t     [      RINGS-1:0][    DESC_BEATS-1:0]    assembly;
+  logic      [      RINGS-1:0]                        assembly_valid;
+  ring_idx_t [      RINGS-1:0]                        assembly_index;
+  logic      [      RINGS-1:0]                        assembly_err;
+  logic      [      RINGS-1:0]                        issue_pick;
+  logic      [      RINGS-1:0]                        retire_pick;
+  logic      [      RINGS-1:0][        HELD_W-1:0]    checking;
+  logic      [      RINGS-1:0][        HELD_W-1:0]    held;
+
+  logic      [      RINGS-1:0][               1:0]    check_state;
+  job_t      [      RINGS-1:0]                        check_job;
+  logic      [      RINGS-1:0]                        products_right;
+  logic      [      RINGS-1:0]                        fields_right;
+  logic      [      RINGS-1:0]                        fails_right;
+  logic      [      RINGS-1:0]                        qpp_wanted;
+  logic      [      RINGS-1:0]                        qpp_busy;
+  logic      [      RINGS-1:0]                        qpp_result;
+
+  assign fetch_index   = dut.u_fetch.fetch_index;
+  assign reserved      = dut.u_fetch.reserved;
+  assign transfer      = dut.u_fetch.transfer;
+  assign transfer_live = dut.u_fetch.transfer_live;
+  assign xfer_head     = dut.u_fetch.head;
+  assign xfer_tail     = dut.u_fetch.tail;
+  assign xfer_fill     = dut.u_fetch.fill;
+  assign req_pending   = dut.u_fetch.req_pending;
+  assign xfer_beats    = dut.u_fetch.beats;
+  assign push_index    = dut.u_fetch.push_index;
+
+  // The two ring instances differ only in name
+`define PTD_JQ_RING_STATE(RING, UNIT) \
+  assign entry_index[RING]    = dut.UNIT.entry_index; \
+  assign entry_err[RING]      = dut.UNIT.entry_err; \
+  assign entry_head[RING]     = dut.UNIT.entry_head; \
+  assign entry_tail[RING]     = dut.UNIT.entry_tail; \
+  assign entry_fill[RING]     = dut.UNIT.entry_fill; \
+  assign reading[RING]        = dut.UNIT.reading; \
+  assign read_beat[RING]      = dut.UNIT.read_beat; \
+  assign capture[RING]        = dut.UNIT.capture; \
+  assign capture_beat[RING]   = dut.UNIT.capture_beat; \
+  assign capture_last[RING]   = dut.UNIT.capture_last; \
+  assign row_data[RING]       = dut.UNIT.row_data; \
+  assign assembly[RING]       = dut.UNIT.assembly; \
+  assign assembly_valid[RING] = dut.UNIT.assembly_valid; \
+  assign assembly_index[RING] = dut.UNIT.assembly_index; \
+  assign assembly_err[RING]   = dut.UNIT.assembly_err; \
+  assign issue_pick[RING]     = dut.UNIT.issue_pick; \
+  assign retire_pick[RING]    = dut.UNIT.retire_pick; \
+  assign checking[RING]       = dut.UNIT.checking; \
+  assign held[RING]           = dut.UNIT.held; \
+  for (genvar row = 0; row < ROWS; row++) begin : g_``UNIT``_row \
+    assign queue_row[RING][row] = dut.UNIT.u_queue_ram.mem[row]; \
+  end \
+  assign check_state[RING] = dut.UNIT.g_check[0].u_check.state; \
+  assign check_job[RING]   = dut.UNIT.g_check[0].u_check.job; \
+  assign qpp_wanted[RING]  = dut.UNIT.g_check[0].u_check.qpp_wanted; \
+  assign qpp_busy[RING]    = dut.UNIT.g_check[0].u_check.u_qpp.busy; \
+  assign qpp_result[RING]  = dut.UNIT.g_check[0].u_check.u_qpp.result; \
+  assign products_right[RING] = \
+      dut.UNIT.g_check[0].u_check.k_times_20 == (K_W + 5)'(check_job[RING].k) * 20 && \
+      dut.UNIT.g_check[0].u_check.e_times_19 == (E_W + 5)'(check_job[RING].e) * 19 && \
+      dut.UNIT.g_check[0].u_check.k_times_5 == (K_W + 3)'(check_job[RING].k) * 5 && \
+      dut.UNIT.g_check[0].u_check.ncb == ncb_of(check_job[RING].k, check_job[RING].memory); \
+  assign fields_right[RING] = dut.UNIT.g_check[0].u_check.job_addr_fits == '1 && \
+      dut.UNIT.g_check[0].u_check.job_scale_fits; \
+  assign fails_right[RING] = \
+      dut.UNIT.g_check[0].u_check.fail_reg == dut.UNIT.g_check[0].u_check.fail && \
+      dut.UNIT.g_check[0].u_check.unsupported_reg == dut.UNIT.g_check[0].u_check.unsupported && \
+      qpp_wanted[RING] == (dut.UNIT.g_check[0].u_check.fail[FLD_ILV_MODE:1] == '0 && \
+                           check_job[RING].ilv_mode == ILV_QPP && \
+                           dut.UNIT.g_check[0].u_check.qpp_range);
+
+  `PTD_JQ_RING_STATE(0, u_dec_ring)
+  `PTD_JQ_RING_STATE(1, u_enc_ring)
+`undef PTD_JQ_RING_STATE
+
+  // ===========================================================================
+  // Consumed descriptors by stage
+  // ===========================================================================
+  // Oldest first, the consumed descriptors of a ring sit in its checker, in
+  // the assembly register and in the prefetch queue from its head. The one
+  // pushed last cycle is not in the open list yet and is read from the ring
+  // model at the old CONS.
+  open_t [RINGS-1:0][OPEN_CAP-1:0] line;
+  logic  [RINGS-1:0]               in_check;
+  logic  [RINGS-1:0]               in_stage;
+  logic  [RINGS-1:0][  OPEN_W-1:0] stage_line;
+  logic  [RINGS-1:0]               rows_blank;
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      in_check[ring]   = check_state[ring] != CHECK_IDLE;
+      in_stage[ring]   = (capture[ring] && capture_last[ring]) || assembly_valid[ring];
+      stage_line[ring] = OPEN_W'(in_check[ring]);
+      for (int position = 0; position < OPEN_CAP; position++) begin
+        line[ring][position] = OPEN_W'(position) < open_count[ring] ? open[ring][position] : '{
+            index: cons_last[ring],
+            flip: generation[ring][cons_last[ring]],
+            failed: fetch_failed[ring][cons_last[ring]]
+        };
+      end
+      rows_blank[ring] = 1'b1;
+      for (int row = 0; row < ROWS; row++) begin
+        if (row % DESC_BEATS != 0 && queue_row[ring][row] != '0) rows_blank[ring] = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Transfers by ring
+  // ===========================================================================
+  // Live transfers of a ring that are not dropped read on from CONS, each
+  // from where the one before it ends. Dropped ones still hold their room in
+  // the prefetch queue until they end.
+  transfer_t                                current;
+  transfer_t                                next_transfer;
+  transfer_t                                newest;
+  logic      [XFER_FILL_W-1:0]              requested;
+  logic      [    COUNT_W-1:0]              pushed;
+  ring_idx_t [      RINGS-1:0]              ahead;
+  ring_idx_t [      RINGS-1:0]              claimed;
+  ring_idx_t [RD_TRANSFERS-1:0]             chain_offset;
+  ring_idx_t [      RINGS-1:0]              size_mask;
+  slot_t     [      RINGS-1:0]              window;
+
+  always_comb begin
+    current       = transfer[xfer_head];
+    next_transfer = transfer[xfer_head+1'b1];
+    newest        = transfer[xfer_tail-1'b1];
+    requested     = xfer_fill - XFER_FILL_W'(req_pending);
+    pushed        = COUNT_W'(xfer_beats >> BEAT_W);
+    ahead         = '0;
+    claimed       = '0;
+    chain_offset  = '0;
+
+    for (int ring = 0; ring < RINGS; ring++) begin
+      size_mask[ring] = ring_idx_t'(ring_mask[ring]);
+      window[ring]    = (prod[ring] - cons[ring]) & ring_mask[ring];
+    end
+
+    for (int position = 0; position < RD_TRANSFERS; position++) begin
+      automatic logic [XFER_SLOT_W-1:0] slot = xfer_head + XFER_SLOT_W'(position);
+      automatic int ring = int'(transfer[slot].ring);
+      if (XFER_FILL_W'(position) < xfer_fill) begin
+        claimed[ring] = claimed[ring] + ring_idx_t'(transfer[slot].count);
+        if (position == 0 && !transfer[slot].drop) begin
+          claimed[ring] = claimed[ring] - ring_idx_t'(pushed);
+          ahead[ring]   = ahead[ring] - ring_idx_t'(pushed);
+        end
+        if (!transfer[slot].drop) begin
+          chain_offset[slot] = ahead[ring];
+          ahead[ring] = ahead[ring] + ring_idx_t'(transfer[slot].count);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Transfer FIFO and read model
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_xfer_fifo : assert (xfer_fill <= XFER_FILL_W'(RD_TRANSFERS) &&
+                            xfer_tail == xfer_head + XFER_SLOT_W'(xfer_fill) &&
+                            transfer_live == (xfer_fill == '0 ? '0 : xfer_fill == 2'd2 ? '1 :
+                                              2'b01 << xfer_head) &&
+                            (!req_pending || xfer_fill != '0));
+      a_xfer_drop : assert (xfer_fill != 2'd2 || current.ring != next_transfer.ring ||
+                            current.drop || !next_transfer.drop);
+      a_xfer_beats : assert (requested == '0 ? xfer_beats == '0 :
+          (XFER_BEATS_W + 1)'(xfer_beats) < (XFER_BEATS_W + 1)'(current.count) * DESC_BEATS);
+
+      a_read_model : assert (rd_open == (requested == '0 ? '0 : requested == 2'd2 ? '1 :
+                                         2'b01 << rd_head) &&
+                             rd_tail == rd_head + 1'(requested) &&
+                             rd_beat == dma_len_t'(xfer_beats));
+      a_read_order : assert (
+          (!rd_open[rd_head] || (rd_ring[rd_head] == current.ring &&
+                                 rd_first[rd_head] == slot_t'(current.first) &&
+                                 rd_beats[rd_head] == dma_len_t'(current.count) * DESC_BEATS)) &&
+          (!rd_open[!rd_head] || (rd_ring[!rd_head] == next_transfer.ring &&
+                                  rd_first[!rd_head] == slot_t'(next_transfer.first) &&
+                                  rd_beats[!rd_head] ==
+                                  dma_len_t'(next_transfer.count) * DESC_BEATS)));
+      if (req_pending) begin
+        a_read_request : assert (
+            desc_rd.req_addr == regs.ring_base[newest.ring] +
+                                ADDR_W'({newest.first, DESC_ALIGN_W'(0)}) &&
+            desc_rd.req_len == DMA_LEN_W'({newest.count, DESC_ALIGN_W'(0)}) &&
+            req_count != '0 && read_offset + req_count <= read_window);
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < RD_TRANSFERS; slot++) begin : g_transfer
+    always_ff @(posedge clk) begin
+      if (rst_n && transfer_live[slot]) begin
+        a_xfer_range : assert (
+            transfer[slot].count != '0 && transfer[slot].count <= COUNT_W'(BURST_DESCS) &&
+            (transfer[slot].first & ~size_mask[transfer[slot].ring]) == '0 &&
+            (RING_IDX_W + 1)'(transfer[slot].first) + (RING_IDX_W + 1)'(transfer[slot].count) <=
+            (RING_IDX_W + 1)'(size_mask[transfer[slot].ring]) + 1'b1);
+        if (!transfer[slot].drop) begin
+          a_xfer_chain : assert (((transfer[slot].first - regs.ring_cons[transfer[slot].ring]) &
+                                  size_mask[transfer[slot].ring]) ==
+                                 (chain_offset[slot] & size_mask[transfer[slot].ring]));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rings, queues and checkers
+  // ===========================================================================
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_invariant
+    open_t      oldest;
+    open_t      staged;
+    logic [1:0] check_sort;
+
+    assign oldest     = line[ring][0];
+    assign staged     = line[ring][stage_line[ring]];
+    assign check_sort = check_job[ring].tag[TAG_W-1-:2];
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_fetch_ahead : assert ((fetch_index[ring] & ~size_mask[ring]) == '0 &&
+                                ((fetch_index[ring] - regs.ring_cons[ring]) & size_mask[ring]) ==
+                                (ahead[ring] & size_mask[ring]) &&
+                                ahead[ring] <= ring_idx_t'(window[ring]));
+        a_reserved : assert (reserved[ring] <= ROOM_W'(QUEUE_DEPTH) &&
+                             ring_idx_t'(reserved[ring]) ==
+                             ring_idx_t'(entry_fill[ring]) + claimed[ring]);
+        if (reset_seen[ring]) begin
+          a_reset_seen : assert (regs.ring_cons[ring] == '0 && fetch_index[ring] == '0);
+        end
+
+        a_queue_fill : assert (entry_fill[ring] <= ENTRY_FILL_W'(QUEUE_DEPTH) &&
+                               entry_tail[ring] == entry_head[ring] + ENTRY_W'(entry_fill[ring]));
+        a_reader : assert (
+            (!reading[ring] || entry_fill[ring] != '0) &&
+            (!reading[ring] || !entry_err[ring][entry_head[ring]] || read_beat[ring] == '0) &&
+            (!capture_last[ring] || (capture[ring] && !reading[ring])) &&
+            (!capture[ring] || capture_last[ring] ||
+             (reading[ring] && read_beat[ring] == capture_beat[ring] + 1'b1)) &&
+            (!assembly_valid[ring] || (!reading[ring] && !capture[ring])) &&
+            (!reading[ring] || read_beat[ring] == '0 ||
+             (assembly_index[ring] == entry_index[ring][entry_head[ring]] && !assembly_err[ring])));
+        a_row_read : assert (!capture[ring] || capture_beat[ring] == '0 || row_data[ring] == '0);
+
+        a_check_count : assert (checking[ring] == HELD_W'(in_check[ring]) &&
+                                issue_pick[ring] == '0 && retire_pick[ring] == '0);
+        a_held : assert (held[ring] == HELD_W'(open_count[ring]) + HELD_W'(consume[ring]) &&
+                         held[ring] == HELD_W'(entry_fill[ring]) + HELD_W'(in_stage[ring]) +
+                         checking[ring]);
+      end
+    end
+
+    // These rows and registers have no reset, so the invariant holds through
+    // reset as well
+    always_ff @(posedge clk) begin
+      a_row_blank : assert (rows_blank[ring] && assembly[ring][DESC_BEATS-1:1] == '0);
+    end
+
+    // prefetch queue entries
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+      logic [ENTRY_W-1:0] slot;
+      open_t              owner;
+
+      assign slot  = entry_head[ring] + ENTRY_W'(entry);
+      assign owner = line[ring][stage_line[ring]+OPEN_W'(in_stage[ring])+OPEN_W'(entry)];
+
+      always_ff @(posedge clk) begin
+        if (rst_n && ENTRY_FILL_W'(entry) < entry_fill[ring]) begin
+          a_queue_index : assert (entry_index[ring][slot] == ring_idx_t'(owner.index) &&
+                                  (!entry_err[ring][slot] || owner.failed));
+          if (!entry_err[ring][slot]) begin
+            a_queue_row : assert (beat_right(ring[0], queue_row[ring][slot*DESC_BEATS], owner));
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      // descriptor being written
+      if (rst_n && requested != '0 && current.ring == ring_e'(ring) && !current.drop) begin
+        a_push_room : assert (entry_fill[ring] < ENTRY_FILL_W'(QUEUE_DEPTH));
+        if (xfer_beats[BEAT_W-1:0] != '0) begin
+          a_push_row : assert (beat_right(ring[0], queue_row[ring][entry_tail[ring]*DESC_BEATS], '{
+              index: slot_t'(push_index),
+              flip: generation[ring][slot_t'(push_index)],
+              failed: 1'b0
+          }));
+        end
+      end
+
+      // assembly register
+      if (rst_n && capture[ring] && capture_beat[ring] == '0 && !assembly_err[ring]) begin
+        a_assembly_read : assert (beat_right(ring[0], row_data[ring], staged));
+      end
+      if (rst_n && ((capture[ring] && (capture_beat[ring] != '0 || capture_last[ring])) ||
+                    assembly_valid[ring])) begin
+        a_assembly_index : assert (
+            assembly_index[ring] == ring_idx_t'(staged.index) &&
+            (!assembly_err[ring] || staged.failed));
+        if (!assembly_err[ring] && (capture_beat[ring] != '0 || assembly_valid[ring])) begin
+          a_assembly_row : assert (beat_right(ring[0], assembly[ring][0], staged));
+        end
+      end
+
+      // checker
+      if (rst_n && in_check[ring]) begin
+        a_check_index : assert (check_job[ring].ring_index == ring_idx_t'(oldest.index) &&
+                                (check_job[ring].status != ST_FETCH_ERR || oldest.failed));
+      end
+      if (rst_n && (check_state[ring] == CHECK_TEST || check_state[ring] == CHECK_QPP)) begin
+        a_check_products : assert (products_right[ring]);
+        a_check_job : assert (fields_right[ring] && check_job[ring] ==
+                              fetched_job(ring[0], check_sort, oldest));
+      end
+      if (rst_n && check_state[ring] == CHECK_QPP) begin
+        a_check_fails : assert (fails_right[ring]);
+      end
+      if (rst_n && check_state[ring] == CHECK_DONE) begin
+        a_check_done : assert (
+            check_job[ring] == checked_job(ring[0], check_sort, oldest) ||
+            (oldest.failed &&
+             check_job[ring] == failed_job(ring[0], oldest, check_job[ring].err_field[5:4])));
+      end
+
+      // QPP stub
+      if (rst_n) begin
+        a_qpp_stub : assert (!qpp_busy[ring] ||
+                             (check_state[ring] == CHECK_QPP && qpp_wanted[ring]));
+        if (check_state[ring] == CHECK_QPP && qpp_wanted[ring]) begin
+          a_qpp_result : assert (qpp_result[ring] == (check_job[ring].k == K_W'(40) &&
+                                 check_job[ring].f1 == K_W'(3) && check_job[ring].f2 == K_W'(10)));
+        end
+      end
+    end
+  end
+
 endmodule
