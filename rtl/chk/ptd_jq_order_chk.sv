@@ -5,8 +5,23 @@
 module ptd_jq_order_chk
   import ptd_pkg::*;
 #(
-    parameter int unsigned STALL_LIMIT = 1_000_000,
-    parameter bit          ENCODER_EN  = 1'b1
+    parameter  int unsigned STALL_LIMIT  = 1_000_000,
+    parameter  bit          ENCODER_EN   = 1'b1,
+    parameter  int unsigned QUEUE_DEPTH  = 16,
+    parameter  int unsigned BURST_DESCS  = 8,
+    parameter  int unsigned TRANSFERS    = 4,
+    parameter  int unsigned DEC_CHECKERS = 2,
+    parameter  int unsigned ENC_CHECKERS = 3,
+    localparam int unsigned COUNT_W      = $clog2(BURST_DESCS + 1),
+    localparam int unsigned ROOM_W       = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned XFER_SLOT_W  = (TRANSFERS > 1) ? $clog2(TRANSFERS) : 1,
+    localparam int unsigned XFER_FILL_W  = $clog2(TRANSFERS + 1),
+    localparam int unsigned XFER_BEATS_W = $clog2(BURST_DESCS * DESC_BEATS),
+    localparam int unsigned TRANSFER_W   = 1 + RING_IDX_W + COUNT_W + 1,
+    localparam int unsigned ENTRY_W      = $clog2(QUEUE_DEPTH),
+    localparam int unsigned ENTRY_FILL_W = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned BEAT_W       = $clog2(DESC_BEATS),
+    localparam int unsigned HELD_W       = $clog2(QUEUE_DEPTH + DEC_CHECKERS + ENC_CHECKERS + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,7 +67,34 @@ module ptd_jq_order_chk
     input beat_t    cpl_data,
     input logic     cpl_rsp_valid,
     input logic     cpl_rsp_ready,
-    input logic     cpl_rsp_err
+    input logic     cpl_rsp_err,
+
+    // fetch state
+    input ring_idx_t [             1:0]                 fetch_index,
+    input logic      [             1:0][    ROOM_W-1:0] reserved,
+    input logic      [   TRANSFERS-1:0][TRANSFER_W-1:0] transfer,
+    input logic      [   TRANSFERS-1:0]                 transfer_live,
+    input logic      [ XFER_SLOT_W-1:0]                 xfer_head,
+    input logic      [ XFER_SLOT_W-1:0]                 xfer_tail,
+    input logic      [ XFER_FILL_W-1:0]                 xfer_fill,
+    input logic      [XFER_BEATS_W-1:0]                 xfer_beats,
+
+    // prefetch queues and readers
+    input ring_idx_t [1:0][ QUEUE_DEPTH-1:0] entry_index,
+    input logic      [1:0][ QUEUE_DEPTH-1:0] entry_err,
+    input logic      [1:0][     ENTRY_W-1:0] entry_head,
+    input logic      [1:0][     ENTRY_W-1:0] entry_tail,
+    input logic      [1:0][ENTRY_FILL_W-1:0] entry_fill,
+    input logic      [1:0]                   reading,
+    input logic      [1:0][      BEAT_W-1:0] reader_beat,
+    input logic      [1:0]                   capture,
+    input logic      [1:0][      BEAT_W-1:0] capture_beat,
+    input logic      [1:0]                   capture_last,
+    input logic      [1:0]                   assembly_valid,
+    input ring_idx_t [1:0]                   assembly_index,
+    input logic      [1:0]                   assembly_err,
+    input logic      [1:0][      HELD_W-1:0] checking,
+    input logic      [1:0]                   ring_leave
 );
 
   localparam int unsigned RINGS = 2;
@@ -124,8 +166,8 @@ module ptd_jq_order_chk
   open_t                  open_head    [RINGS];
   int unsigned            waiting      [RINGS];
 
-  // Consumed and not yet handed to a path. Without the encoder, encode jobs
-  // go straight to completion and are checked only by their records.
+  // Consumed and not yet out of the ring's checkers. Without the encoder,
+  // encode jobs leave for completion rather than as tokens.
   open_t                  dec_wait     [$];
   open_t                  enc_wait     [$];
   logic                   token        [RINGS];
@@ -258,16 +300,16 @@ module ptd_jq_order_chk
             dec_wait.push_back(opened);
           end else begin
             enc_open.push_back(opened);
-            if (ENCODER_EN) enc_wait.push_back(opened);
+            enc_wait.push_back(opened);
           end
           fetch_failed[ring].delete(cons_last[ring]);
         end
         if (ring_reset[ring]) fetch_failed[ring].delete();
       end
 
-      // job tokens
-      if (token[RING_DEC] && dec_wait.size() != 0) void'(dec_wait.pop_front());
-      if (token[RING_ENC] && enc_wait.size() != 0) void'(enc_wait.pop_front());
+      // jobs out of the checkers
+      if (ring_leave[RING_DEC] && dec_wait.size() != 0) void'(dec_wait.pop_front());
+      if (ring_leave[RING_ENC] && enc_wait.size() != 0) void'(enc_wait.pop_front());
 
       // record writes
       cpl_last       <= cpl_prod;
@@ -411,12 +453,361 @@ module ptd_jq_order_chk
     $error("FAIL: ring %0d record %0d is FETCH_ERR without a failed read", retire_record.ring,
            retire_record.index);
 
+  // ===========================================================================
+  // Fetch-side invariants
+  // ===========================================================================
+  // The fetch proof closes by k-induction with these invariants, which tie
+  // the transfer FIFO, the reservations, the prefetch queues and the checker
+  // units to the models above. Here they hold at full size.
+  localparam int unsigned CHECKERS_MAX =
+      (DEC_CHECKERS > ENC_CHECKERS) ? DEC_CHECKERS : ENC_CHECKERS;
+  localparam int unsigned LINES = QUEUE_DEPTH + CHECKERS_MAX + 2;
+  localparam logic [1:0] CHECK_IDLE = 2'd0;
+  localparam logic [1:0] CHECK_TEST = 2'd1;
+  localparam logic [1:0] CHECK_QPP = 2'd2;
+
+  typedef struct packed {
+    ring_e              ring;
+    ring_idx_t          first;
+    logic [COUNT_W-1:0] count;
+    logic               drop;
+  } transfer_t;
+
+  function automatic int checkers_of(input int ring);
+    return (ring == int'(RING_DEC)) ? DEC_CHECKERS : ENC_CHECKERS;
+  endfunction
+
+  // ===========================================================================
+  // Transfers by ring
+  // ===========================================================================
+  // Live transfers of a ring that are not dropped read on from CONS, each
+  // from where the one before it ends. Dropped ones are always older and
+  // hold their room in the prefetch queue until they end.
+  transfer_t [TRANSFERS-1:0] xfer;
+  int                        newest;
+  int                        requested;
+  ring_idx_t                 pushed;
+  ring_idx_t                 ahead         [RINGS];
+  ring_idx_t                 claimed       [RINGS];
+  ring_idx_t                 window        [RINGS];
+  ring_idx_t                 chain_offset  [TRANSFERS];
+  logic      [TRANSFERS-1:0] live_expected;
+  logic                      drop_order;
+  read_t                     read_at       [TRANSFERS];
+
+  always_comb begin
+    logic kept_seen[RINGS];
+    xfer          = transfer;
+    newest        = (int'(xfer_tail) + TRANSFERS - 1) % TRANSFERS;
+    requested     = int'(xfer_fill) - int'(desc_req_valid);
+    pushed        = ring_idx_t'(xfer_beats) >> BEAT_W;
+    ahead         = '{default: '0};
+    claimed       = '{default: '0};
+    chain_offset  = '{default: '0};
+    live_expected = '0;
+    drop_order    = 1'b1;
+    kept_seen     = '{default: 1'b0};
+    for (int ring = 0; ring < RINGS; ring++) begin
+      window[ring] = (ring_prod[ring] - ring_cons[ring]) & ring_mask[ring];
+    end
+
+    for (int position = 0; position < TRANSFERS; position++) begin
+      int   slot;
+      logic ring;
+      slot              = (int'(xfer_head) + position) % TRANSFERS;
+      ring              = xfer[slot].ring;
+      read_at[position] = position < reads.size() ? reads[position] : '0;
+      if (position < int'(xfer_fill)) begin
+        live_expected[slot] = 1'b1;
+        claimed[ring] += ring_idx_t'(xfer[slot].count);
+        if (position == 0 && !xfer[slot].drop) begin
+          claimed[ring] -= pushed;
+          ahead[ring]   -= pushed;
+        end
+        if (xfer[slot].drop) begin
+          if (kept_seen[ring]) drop_order = 1'b0;
+        end else begin
+          chain_offset[slot] = ahead[ring];
+          ahead[ring] += ring_idx_t'(xfer[slot].count);
+          kept_seen[ring] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Consumed descriptors by stage
+  // ===========================================================================
+  // Oldest first, the consumed descriptors of a ring sit in its checker
+  // units from the retire pick on, in the assembly register and in the
+  // prefetch queue from its head. The one pushed last cycle is not in the
+  // wait list yet and is taken from CONS_LAST.
+  open_t       line          [RINGS][LINES];
+  logic        in_stage      [RINGS];
+  logic  [1:0] unit_state    [RINGS][CHECKERS_MAX];
+  job_t        unit_job      [RINGS][CHECKERS_MAX];
+  logic        unit_products [RINGS][CHECKERS_MAX];
+  logic        unit_fails    [RINGS][CHECKERS_MAX];
+  int          unit_line     [RINGS][CHECKERS_MAX];
+  int          issue_pick    [RINGS];
+  int          retire_pick   [RINGS];
+  int          busy_units    [RINGS];
+  logic        units_ordered [RINGS];
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      in_stage[ring] = (capture[ring] && capture_last[ring]) || assembly_valid[ring];
+      for (int position = 0; position < LINES; position++) begin
+        if (position < int'(wait_count[ring])) begin
+          line[ring][position] = (ring == int'(RING_DEC)) ? dec_wait[position] : enc_wait[position];
+        end else begin
+          line[ring][position] = '{
+              index: cons_last[ring],
+              failed: fetch_failed[ring].exists(cons_last[ring])
+          };
+        end
+      end
+
+      busy_units[ring]    = 0;
+      units_ordered[ring] = issue_pick[ring] < checkers_of(ring) &&
+          retire_pick[ring] < checkers_of(ring) &&
+          issue_pick[ring] == (retire_pick[ring] + int'(checking[ring])) % checkers_of(ring);
+      for (int unit = 0; unit < checkers_of(ring); unit++) begin
+        unit_line[ring][unit] = (unit + checkers_of(ring) - retire_pick[ring]) % checkers_of(ring);
+        if (unit_state[ring][unit] != CHECK_IDLE) busy_units[ring]++;
+        if ((unit_state[ring][unit] != CHECK_IDLE) !=
+            (unit_line[ring][unit] < int'(checking[ring]))) begin
+          units_ordered[ring] = 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic products_right(input k_t k, input logic [E_W-1:0] e,
+                                          input logic [1:0] memory,
+                                          input logic [K_W+4:0] k_times_20,
+                                          input logic [E_W+4:0] e_times_19,
+                                          input logic [K_W+2:0] k_times_5, input ncb_t ncb);
+    return k_times_20 == (K_W + 5)'(k) * 20 && e_times_19 == (E_W + 5)'(e) * 19 &&
+        k_times_5 == (K_W + 3)'(k) * 5 && ncb == ncb_of(k, memory);
+  endfunction
+
+  // The checker units are reached by name, because their number is a
+  // parameter. Results latched in CHECK_TEST must match the job still held.
+  for (genvar unit = 0; unit < DEC_CHECKERS; unit++) begin : g_dec_unit
+    assign unit_state[RING_DEC][unit] = u_dec_ring.g_check[unit].u_check.state;
+    assign unit_job[RING_DEC][unit] = u_dec_ring.g_check[unit].u_check.job;
+    assign unit_products[RING_DEC][unit] = products_right(
+        unit_job[RING_DEC][unit].k, unit_job[RING_DEC][unit].e, unit_job[RING_DEC][unit].memory,
+        u_dec_ring.g_check[unit].u_check.k_times_20,
+        u_dec_ring.g_check[unit].u_check.e_times_19, u_dec_ring.g_check[unit].u_check.k_times_5,
+        u_dec_ring.g_check[unit].u_check.ncb);
+    assign unit_fails[RING_DEC][unit] =
+        u_dec_ring.g_check[unit].u_check.fail_reg == u_dec_ring.g_check[unit].u_check.fail &&
+        u_dec_ring.g_check[unit].u_check.unsupported_reg ==
+        u_dec_ring.g_check[unit].u_check.unsupported &&
+        u_dec_ring.g_check[unit].u_check.qpp_wanted ==
+        (u_dec_ring.g_check[unit].u_check.fail[FLD_ILV_MODE:1] == '0 &&
+         unit_job[RING_DEC][unit].ilv_mode == ILV_QPP &&
+         u_dec_ring.g_check[unit].u_check.qpp_range);
+  end
+
+  for (genvar unit = 0; unit < ENC_CHECKERS; unit++) begin : g_enc_unit
+    assign unit_state[RING_ENC][unit] = u_enc_ring.g_check[unit].u_check.state;
+    assign unit_job[RING_ENC][unit] = u_enc_ring.g_check[unit].u_check.job;
+    assign unit_products[RING_ENC][unit] = products_right(
+        unit_job[RING_ENC][unit].k, unit_job[RING_ENC][unit].e, unit_job[RING_ENC][unit].memory,
+        u_enc_ring.g_check[unit].u_check.k_times_20,
+        u_enc_ring.g_check[unit].u_check.e_times_19, u_enc_ring.g_check[unit].u_check.k_times_5,
+        u_enc_ring.g_check[unit].u_check.ncb);
+    assign unit_fails[RING_ENC][unit] =
+        u_enc_ring.g_check[unit].u_check.fail_reg == u_enc_ring.g_check[unit].u_check.fail &&
+        u_enc_ring.g_check[unit].u_check.unsupported_reg ==
+        u_enc_ring.g_check[unit].u_check.unsupported &&
+        u_enc_ring.g_check[unit].u_check.qpp_wanted ==
+        (u_enc_ring.g_check[unit].u_check.fail[FLD_ILV_MODE:1] == '0 &&
+         unit_job[RING_ENC][unit].ilv_mode == ILV_QPP &&
+         u_enc_ring.g_check[unit].u_check.qpp_range);
+  end
+
+  assign issue_pick[RING_DEC]  = int'(u_dec_ring.issue_pick);
+  assign retire_pick[RING_DEC] = int'(u_dec_ring.retire_pick);
+  assign issue_pick[RING_ENC]  = int'(u_enc_ring.issue_pick);
+  assign retire_pick[RING_ENC] = int'(u_enc_ring.retire_pick);
+
+  // ===========================================================================
+  // Transfer FIFO and reads
+  // ===========================================================================
+  a_xfer_fifo :
+  assert property (int'(xfer_fill) <= TRANSFERS && transfer_live == live_expected &&
+                   int'(xfer_tail) == (int'(xfer_head) + int'(xfer_fill)) % TRANSFERS &&
+                   (!desc_req_valid || xfer_fill != '0))
+  else $error("FAIL: transfer FIFO fill %0d, head %0d, tail %0d", xfer_fill, xfer_head, xfer_tail);
+
+  a_xfer_drop :
+  assert property (drop_order)
+  else $error("FAIL: dropped transfer behind a kept one of its ring");
+
+  a_xfer_beats :
+  assert property (requested == 0 ? xfer_beats == '0 :
+                   int'(xfer_beats) < int'(xfer[xfer_head].count) * DESC_BEATS)
+  else $error("FAIL: beat %0d of a transfer of %0d", xfer_beats, xfer[xfer_head].count);
+
+  a_read_model :
+  assert property (reads.size() == requested && read_beat == int'(xfer_beats))
+  else $error("FAIL: %0d reads in flight for %0d transfers", reads.size(), requested);
+
+  a_read_request :
+  assert property (desc_req_valid |->
+                   desc_req_addr == ring_base[xfer[newest].ring] +
+                                    ADDR_W'({xfer[newest].first, DESC_ALIGN_W'(0)}) &&
+                   desc_req_len == DMA_LEN_W'({xfer[newest].count, DESC_ALIGN_W'(0)}) &&
+                   req_count != '0 && req_offset + req_count <= req_window)
+  else $error("FAIL: ring %0d read from %0d pending outside CONS to PROD", req_ring, req_first);
+
+  for (genvar position = 0; position < TRANSFERS; position++) begin : g_read
+    int read_slot;
+
+    assign read_slot = (int'(xfer_head) + position) % TRANSFERS;
+
+    a_read_order :
+    assert property (position < requested |->
+                     read_at[position].ring == xfer[read_slot].ring &&
+                     read_at[position].first == xfer[read_slot].first)
+    else $error("FAIL: read %0d in flight is not transfer %0d", position, position);
+  end
+
+  for (genvar slot = 0; slot < TRANSFERS; slot++) begin : g_transfer
+    a_xfer_range :
+    assert property (transfer_live[slot] |->
+                     xfer[slot].count != '0 && xfer[slot].count <= COUNT_W'(BURST_DESCS) &&
+                     (xfer[slot].first & ~ring_mask[xfer[slot].ring]) == '0 &&
+                     int'(xfer[slot].first) + int'(xfer[slot].count) <=
+                     int'(ring_mask[xfer[slot].ring]) + 1)
+    else $error("FAIL: transfer of %0d from %0d leaves its ring", xfer[slot].count,
+                xfer[slot].first);
+
+    a_xfer_chain :
+    assert property (transfer_live[slot] && !xfer[slot].drop |->
+                     ((xfer[slot].first - ring_cons[xfer[slot].ring]) &
+                      ring_mask[xfer[slot].ring]) ==
+                     (chain_offset[slot] & ring_mask[xfer[slot].ring]))
+    else $error("FAIL: transfer from %0d does not follow on from CONS", xfer[slot].first);
+  end
+
+  // ===========================================================================
+  // Rings, queues and checker units
+  // ===========================================================================
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_invariant
+    a_fetch_ahead :
+    assert property ((fetch_index[ring] & ~ring_mask[ring]) == '0 &&
+                     ((fetch_index[ring] - ring_cons[ring]) & ring_mask[ring]) ==
+                     (ahead[ring] & ring_mask[ring]) && ahead[ring] <= window[ring])
+    else $error("FAIL: ring %0d fetch index %0d, CONS %0d, %0d ahead", ring, fetch_index[ring],
+                ring_cons[ring], ahead[ring]);
+
+    a_reserved :
+    assert property (reserved[ring] <= ROOM_W'(QUEUE_DEPTH) &&
+                     ring_idx_t'(reserved[ring]) == ring_idx_t'(entry_fill[ring]) + claimed[ring])
+    else $error("FAIL: ring %0d reserves %0d for %0d queued and %0d in transfers", ring,
+                reserved[ring], entry_fill[ring], claimed[ring]);
+
+    a_reset_seen :
+    assert property (reset_seen[ring] |-> ring_cons[ring] == '0 && fetch_index[ring] == '0)
+    else $error("FAIL: ring %0d CONS or fetch index not zero after a ring reset", ring);
+
+    a_queue_fill :
+    assert property (entry_fill[ring] <= ENTRY_FILL_W'(QUEUE_DEPTH) &&
+                     entry_tail[ring] == entry_head[ring] + ENTRY_W'(entry_fill[ring]))
+    else $error("FAIL: ring %0d prefetch queue fill %0d, head %0d, tail %0d", ring,
+                entry_fill[ring], entry_head[ring], entry_tail[ring]);
+
+    a_reader :
+    assert property (
+        (!reading[ring] || entry_fill[ring] != '0) &&
+        (!reading[ring] || !entry_err[ring][entry_head[ring]] || reader_beat[ring] == '0) &&
+        (!capture_last[ring] || (capture[ring] && !reading[ring])) &&
+        (!capture[ring] || capture_last[ring] ||
+         (reading[ring] && reader_beat[ring] == capture_beat[ring] + 1'b1)) &&
+        (!assembly_valid[ring] || (!reading[ring] && !capture[ring])) &&
+        (!reading[ring] || reader_beat[ring] == '0 ||
+         (assembly_index[ring] == entry_index[ring][entry_head[ring]] && !assembly_err[ring])))
+    else $error("FAIL: ring %0d descriptor reader out of step", ring);
+
+    a_check_count :
+    assert property (int'(checking[ring]) == busy_units[ring] && units_ordered[ring])
+    else $error("FAIL: ring %0d counts %0d checks, %0d units busy", ring, checking[ring],
+                busy_units[ring]);
+
+    a_held :
+    assert property (int'(wait_count[ring]) + int'(consume[ring]) ==
+                     int'(entry_fill[ring]) + int'(in_stage[ring]) + int'(checking[ring]))
+    else $error("FAIL: ring %0d holds %0d consumed, %0d queued, %0d in checks", ring,
+                wait_count[ring], entry_fill[ring], checking[ring]);
+
+    a_push_room :
+    assert property (requested != 0 && xfer[xfer_head].ring == ring_e'(ring) &&
+                     !xfer[xfer_head].drop |->
+                     entry_fill[ring] < ENTRY_FILL_W'(QUEUE_DEPTH))
+    else $error("FAIL: ring %0d reads into a full prefetch queue", ring);
+
+    a_assembly_index :
+    assert property ((capture[ring] && (capture_beat[ring] != '0 || capture_last[ring])) ||
+                     assembly_valid[ring] |->
+                     assembly_index[ring] == line[ring][checking[ring]].index &&
+                     (!assembly_err[ring] || line[ring][checking[ring]].failed))
+    else $error("FAIL: ring %0d assembles %0d, expected %0d", ring, assembly_index[ring],
+                line[ring][checking[ring]].index);
+
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+      logic  [ENTRY_W-1:0] slot;
+      open_t               owner;
+
+      assign slot  = entry_head[ring] + ENTRY_W'(entry);
+      assign owner = line[ring][int'(checking[ring])+int'(in_stage[ring])+entry];
+
+      a_queue_index :
+      assert property (ENTRY_FILL_W'(entry) < entry_fill[ring] |->
+                       entry_index[ring][slot] == owner.index &&
+                       (!entry_err[ring][slot] || owner.failed))
+      else $error("FAIL: ring %0d queue entry %0d holds %0d, expected %0d", ring, entry,
+                  entry_index[ring][slot], owner.index);
+    end
+
+    for (genvar unit = 0; unit < checkers_of(ring); unit++) begin : g_unit
+      open_t owner;
+
+      assign owner = line[ring][unit_line[ring][unit]];
+
+      a_check_index :
+      assert property (unit_state[ring][unit] != CHECK_IDLE |->
+                       unit_job[ring][unit].ring_index == owner.index &&
+                       (unit_job[ring][unit].status != ST_FETCH_ERR || owner.failed))
+      else $error("FAIL: ring %0d checker %0d holds %0d, expected %0d", ring, unit,
+                  unit_job[ring][unit].ring_index, owner.index);
+
+      a_check_products :
+      assert property (unit_state[ring][unit] inside {CHECK_TEST, CHECK_QPP} |->
+                       unit_products[ring][unit])
+      else $error("FAIL: ring %0d checker %0d products differ from its job", ring, unit);
+
+      a_check_fails :
+      assert property (unit_state[ring][unit] == CHECK_QPP |-> unit_fails[ring][unit])
+      else $error("FAIL: ring %0d checker %0d results differ from its job", ring, unit);
+    end
+  end
+
   final $display("ptd_jq_order_chk: %0d records checked", retired);
 
 endmodule
 
 bind ptd_job_queue ptd_jq_order_chk #(
-    .ENCODER_EN(ENCODER_EN)
+    .ENCODER_EN  (ENCODER_EN),
+    .QUEUE_DEPTH (QUEUE_DEPTH),
+    .BURST_DESCS (BURST_DESCS),
+    .TRANSFERS   (TRANSFERS),
+    .DEC_CHECKERS(DEC_CHECKERS),
+    .ENC_CHECKERS(ENC_CHECKERS)
 ) u_order_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -454,5 +845,28 @@ bind ptd_job_queue ptd_jq_order_chk #(
     .cpl_data       (cpl_wr.data),
     .cpl_rsp_valid  (cpl_wr.rsp_valid),
     .cpl_rsp_ready  (cpl_wr.rsp_ready),
-    .cpl_rsp_err    (cpl_wr.rsp_err)
+    .cpl_rsp_err    (cpl_wr.rsp_err),
+    .fetch_index    (u_fetch.fetch_index),
+    .reserved       (u_fetch.reserved),
+    .transfer       (u_fetch.transfer),
+    .transfer_live  (u_fetch.transfer_live),
+    .xfer_head      (u_fetch.head),
+    .xfer_tail      (u_fetch.tail),
+    .xfer_fill      (u_fetch.fill),
+    .xfer_beats     (u_fetch.beats),
+    .entry_index    ({u_enc_ring.entry_index, u_dec_ring.entry_index}),
+    .entry_err      ({u_enc_ring.entry_err, u_dec_ring.entry_err}),
+    .entry_head     ({u_enc_ring.entry_head, u_dec_ring.entry_head}),
+    .entry_tail     ({u_enc_ring.entry_tail, u_dec_ring.entry_tail}),
+    .entry_fill     ({u_enc_ring.entry_fill, u_dec_ring.entry_fill}),
+    .reading        ({u_enc_ring.reading, u_dec_ring.reading}),
+    .reader_beat    ({u_enc_ring.read_beat, u_dec_ring.read_beat}),
+    .capture        ({u_enc_ring.capture, u_dec_ring.capture}),
+    .capture_beat   ({u_enc_ring.capture_beat, u_dec_ring.capture_beat}),
+    .capture_last   ({u_enc_ring.capture_last, u_dec_ring.capture_last}),
+    .assembly_valid ({u_enc_ring.assembly_valid, u_dec_ring.assembly_valid}),
+    .assembly_index ({u_enc_ring.assembly_index, u_dec_ring.assembly_index}),
+    .assembly_err   ({u_enc_ring.assembly_err, u_dec_ring.assembly_err}),
+    .checking       ({u_enc_ring.checking, u_dec_ring.checking}),
+    .ring_leave     (ring_valid & ring_ready)
 );
