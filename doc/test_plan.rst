@@ -379,6 +379,90 @@ that the bound ends within the depth. In simulation, ``a_no_loss`` requires
 every consumed job to retire within a million cycles unless a record-write
 error is pending.
 
+The safety properties of ``ptd_jq_formal`` are proven by k-induction
+(SymbiYosys ``mode prove`` with the smtbmc engine and Yices), which closes at
+depth 3. The induction step needs the invariants below. They tie the
+design's own state to the models of the harness: the transfer FIFO to the
+read port, the reservations and the fetch index to CONS, and every consumed
+descriptor to the stage that holds it. Each is an immediate assertion in the
+harness and, where it speaks only of the design, a concurrent assertion of
+the same name in ``ptd_jq_order_chk``, where it holds at the full sizes. The
+others concern the proof's descriptors, its read model or the QPP stub and
+are marked proof only. Because the queue rows and the assembly register have
+no reset, ``a_row_blank`` is checked in every cycle, reset included.
+
+=======================================  ==========================================
+Invariant                                Meaning
+=======================================  ==========================================
+``a_xfer_fifo``                          Fill, head, tail and live flags of the
+                                         transfer FIFO agree, and a pending request
+                                         has its transfer in the FIFO
+``a_xfer_drop``                          Dropped transfers of a ring are older than
+                                         every kept one
+``a_xfer_beats``                         The beat count lies inside the oldest
+                                         requested transfer, and is zero without
+                                         one
+``a_read_model``                         The reads in flight at the port are the
+                                         requested transfers, at the same beat
+``a_read_order``                         They are the same transfers in the same
+                                         order
+``a_read_request``                       A pending request is the newest transfer
+                                         and lies from CONS to PROD - 1
+``a_xfer_range``                         A live transfer covers 1 to BURST_DESCS
+                                         entries inside its ring without wrapping
+``a_xfer_chain``                         A kept transfer starts where the one
+                                         before it in its ring ends, and the oldest
+                                         at CONS less the descriptors it has pushed
+``a_fetch_ahead``                        The fetch index lies in the ring, ahead of
+                                         CONS by the unpushed descriptors of kept
+                                         transfers, and not past PROD
+``a_reserved``                           The reserved count is the queued
+                                         descriptors plus the unpushed ones of live
+                                         transfers, at most QUEUE_DEPTH
+``a_reset_seen``                         After a BASE or SIZE write, CONS and the
+                                         fetch index are zero
+``a_queue_fill``                         Prefetch queue fill and pointers agree, at
+                                         most QUEUE_DEPTH
+``a_reader``                             The row reader, the capture and the
+                                         assembly register step together on one
+                                         descriptor
+``a_check_count``                        The count of jobs in the checkers equals
+                                         the busy units, which follow the retire
+                                         pick in rotation
+``a_held``                               The consumed descriptors not yet out of
+                                         the checkers are the queued, assembled and
+                                         checked ones
+``a_queue_index``                        Every queue entry holds the index of its
+                                         consumed descriptor, and a failed read
+                                         only for one with a failed beat
+``a_push_room``                          A kept transfer never writes into a full
+                                         prefetch queue
+``a_assembly_index``                     The assembly register holds the next
+                                         descriptor after those in the checkers
+``a_check_index``                        Every busy checker holds its descriptor's
+                                         index, and FETCH_ERR only after a failed
+                                         beat
+``a_check_products``                     The products taken at capture belong to
+                                         the job under check
+``a_check_fails``                        The check results held during the QPP test
+                                         belong to the job under check
+``a_row_blank``                          Queue rows and assembly beats after the
+                                         first hold zero (proof only)
+``a_row_read``                           A row read of a later beat returns zero
+                                         (proof only)
+``a_queue_row``, ``a_push_row``          The first row of every queued or arriving
+                                         descriptor is of a proof kind with its own
+                                         slot and flip (proof only)
+``a_assembly_read``, ``a_assembly_row``  The same for the row being read and the
+                                         assembly register (proof only)
+``a_check_job``, ``a_check_done``        A checker's job is its decoded descriptor
+                                         and, when done, carries the status of its
+                                         kind or FETCH_ERR (proof only)
+``a_qpp_stub``, ``a_qpp_result``         The QPP stub runs only for the checker
+                                         waiting on it, with that job's result
+                                         (proof only)
+=======================================  ==========================================
+
 The split leaves the wiring between the two parts in ``ptd_job_queue`` (the
 ring of each finished job and the path for encode jobs without the encoder)
 and the interrupt unit outside the proofs. The order checker covers them end
@@ -387,34 +471,41 @@ to end in simulation.
 6.3 Results
 -----------
 
-The job-queue tasks of the last ``make -j4 formal`` run are listed below. The
-whole target, with the 14 QPP tasks (all PASS, depth 49 to 78, 37 to 91 s
-each), took 634 s of wall time on a shared machine with a load of about 25.
-Each engine run is single-threaded. In ``make ci`` on a clean clone, with the rest of the
-run beside it, the longest task (``fetch2``) took 125 s.
+The job-queue tasks of the last ``make -j2 formal`` run are listed below. The
+whole target, with the 14 QPP tasks (all PASS, depth 49 to 78, 27 to 74 s
+each), took 384 s of wall time on a shared machine with a load of about 11.
+Each engine run is single-threaded. ``make ci`` has not been run since the
+fetch tasks became proofs by induction.
 
-=================  ============  ==========  =========  ======  ========
-Task               Harness       Ring        Engine     Depth   Time (s)
-=================  ============  ==========  =========  ======  ========
-``fetch2``         fetch         2           bmc3       24      456
-``fetch4``         fetch         2 and 4     bmc3       19      380
-``fetch_live2``    fetch         2           bmc3       60      395
-``cpl2``           completion    2           pdr        any     223
-``cpl4``           completion    4           bmc3       25      168
-``cpl_live2``      completion    2           pdr        any     65
-=================  ============  ==========  =========  ======  ========
+=================  ============  ==========  ===========  ========  ========
+Task               Harness       Ring        Engine       Depth     Time (s)
+=================  ============  ==========  ===========  ========  ========
+``fetch2``         fetch         2           smtbmc       any (3)   26
+``fetch4``         fetch         2 and 4     smtbmc       any (3)   32
+``fetch_live2``    fetch         2           bmc3         60        70
+``cpl2``           completion    2           pdr          any       34
+``cpl4``           completion    4           bmc3         25        32
+``cpl_live2``      completion    2           pdr          any       41
+=================  ============  ==========  ===========  ========  ========
+
+The fetch tasks hold at every depth. SymbiYosys checks the first three cycles
+from reset, then shows that any three consecutive cycles that meet every
+assertion are followed by a fourth that meets them too. At depth 2 the
+induction step fails, so 3 is the smallest depth that closes. On rings of 2 a
+ring never has two transfers in flight, because at most one descriptor lies
+from CONS to PROD - 1, so dropped transfers and the chain of transfers of one
+ring are covered by ``fetch4`` alone. Faults planted in copies of the RTL
+make ``fetch4`` fail: a status check that ignores the QPP test, a fetch index
+rewound onto the failed descriptor, a queue entry that records the next
+index, a transfer end that also frees the room of the descriptors it pushed,
+a reader that starts before the capture of the last descriptor ends, and
+younger transfers that are not dropped after a failed beat. With the last
+fault ``fetch2`` still passes, as the reasoning above expects.
 
 The bounded depths are set by run time, not by the longest job lifetime,
-and they do not cover it. With the free environment the time of abc bmc3
-doubles with every step past step 18. The first job token can leave at step
-22 (a planted fault in the status check fails there), so ``fetch2`` covers
-the first token of each ring after any interleaving of doorbells, ENABLE
-toggles, BASE and SIZE writes, read delays and failed beats before it.
-``fetch4`` reaches no token, which leaves it the read and CONS properties
-with reads of two descriptors. ``cpl4`` covers the first records of a ring
-of four, with write errors and rewrites. Given about 10 minutes, abc pdr
-proved the read and CONS properties of the fetch harness but none of the
-token properties. Given 28 minutes on the completion ring of four, it proved
-every property but ``a_record_order`` and ``a_record_phase``. The liveness checks fail on a drain bound that is too short
-(planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
+and they do not cover it. ``cpl4`` covers the first records of a ring of
+four, with write errors and rewrites. Given 28 minutes on the completion ring
+of four, abc pdr proved every property but ``a_record_order`` and
+``a_record_phase``. The liveness checks fail on a drain bound that is too
+short (planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
 completion), so they are not vacuous.

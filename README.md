@@ -130,10 +130,10 @@ The results below were measured by the make target named in each row.
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.286 +/- 0.009 dB (fixed 0.822 dB, float 0.536 dB, 2,000 to 4,000 frames a point) | <= 0.3 dB with gap + 2 sd | `make accuracy` (about 2 hours on 3 processes) |
 | Line, branch and cover-point coverage of `rtl/*.sv` | 97.47 % of lines (925 of 949 points), 98.21 % of branches (1,704 of 1,735), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
-| Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, bounded (abc bmc3): depth 24 on rings of 2 (first token of each ring), depth 19 on rings of 2 and 4 (reads and CONS only) | proof | `make formal` |
+| Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 31 invariants) on rings of 2 (26 s) and on rings of 2 and 4 (32 s) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
-| `make formal` run time, 20 tasks four at a time | longest task 125 s (`fetch2`) | | `make formal` in `.ci/run` |
+| `make formal` run time, 20 tasks two at a time | 384 s in all, longest task 74 s (`k64_m1`), load about 11 | | `make -j2 formal` |
 | Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 375 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Layout of `ptd_csr` (2,136 cells), 450 MHz, WC and BC | 2,467 of 2,467 nets routed, 0 DRC, setup +667.3 / +1,160.3 ps, hold +19.1 / +48.8 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` (15 min, 2.4 GB) |
 | Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,135 of 13,135 nets routed, 0 DRC, setup +975.9 / +1,258.6 ps, hold +19.9 / +49.6 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` (58 min, 4.7 GB) |
@@ -171,13 +171,16 @@ The results below were measured by the make target named in each row.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
-* The job-queue fetch proof is bounded and shallow. With a free environment
-  the run time of abc bmc3 doubles with every step past step 18, so depth 24
-  reaches only the first job token of each ring and depth 19 on rings of 4
-  reaches none. abc pdr did not converge on the token properties (about 10
-  minutes) or on completion order and phase on rings of 4 (28 minutes).
-  Fetch progress needs the environment cooperative within 6 cycles of
-  reset. In the proofs the QPP test is a stub and registers without reset
+* The job-queue proofs run at reduced sizes: queue depth 2, two transfers
+  in flight, one checker per ring and rings of 2 and 4 entries. A ring of 2
+  holds at most one descriptor from CONS to PROD - 1, so only the task on
+  rings of 4 has two transfers of one ring in flight. Ten of the 31
+  invariants of the fetch induction speak of the proof's own descriptors,
+  read model or QPP stub, so they have no counterpart in `ptd_jq_order_chk`.
+  Fetch progress is proven only to depth 60 and needs the environment
+  cooperative within 6 cycles of reset. Completion order and phase on rings
+  of 4 are bounded at depth 25, because abc pdr did not converge there (28
+  minutes). In the proofs the QPP test is a stub and registers without reset
   start at zero. The wiring between the fetch and completion parts inside
   `ptd_job_queue` and the interrupt unit are checked only in simulation by
   `ptd_jq_order_chk`.
