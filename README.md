@@ -60,7 +60,7 @@ The targets below run outside `make ci`.
 | --- | --- |
 | `make frames` | The RTL top level on all 200 sampled frames against the model. |
 | `make accuracy` | FER curves of the fixed-point and floating-point models. |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top` with the per-unit breakdown (`make -C syn units`), and layout of each unit through its flat-port wrapper in `syn/`, with `scripts/pnr_report.py` reading the reports. |
+| `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top` with the per-unit breakdown (`make -C syn units`), and layout of each unit through its flat-port wrapper in `syn/`, with `scripts/pnr_report.py` reading the reports. Flops are mapped by `syn/dff_map.v`, which gives each synchronous reset its own gate at the flop, so that the netlist leaves reset with known state in a simulation from X. |
 | `make test-netlist` | The synthesized `ptd_top` on the K = 40 one-window decode (Verilator) and from X through reset (Icarus). For Verilator the cell instances are replaced by their Liberty functions, which `make test-gl-cells` checks cell by cell against the vendor models and `make test-gl-inline` checks by equivalence on netlist modules. |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
@@ -147,8 +147,8 @@ The results below were measured by the make target named in each row.
 | Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,135 of 13,135 nets routed, 0 DRC, setup +975.9 / +1,258.6 ps, hold +19.9 / +49.6 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` (58 min, 4.7 GB) |
 | Layout of `ptd_agu` without the table (21,424 cells), 450 MHz, WC and BC | 24,127 of 24,127 nets routed, 0 DRC, setup +793.2 / +1,171.2 ps, hold +39.4 / +41.0 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_agu_core_flat` (86 min, 8.1 GB) |
 | Layout of the `ptd_derm` byte window (14,719 cells, stands for the input and HARQ windows), 450 MHz, WC and BC | 14,601 of 14,601 nets routed, 0 DRC, setup +942.2 / +1,268.7 ps, hold +43.2 / +51.7 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_derm_bytes_flat` (61 min) |
-| Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,165 (1,749 flops, +683.6), one of the two table-check parts 21,364 (3,073 flops, -10,303.2 on its unbuffered clear net, see known issues), output 31,831 (+623.0); no macros in the encoder core pieces | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
-| Synthesis of `ptd_ext_store` with the hard-decision sets in macros, 450 MHz, WC | 39,423 cells (3,559 flops, 176 macros), 30,978 um2, worst setup +871.6 ps | no negative slack | `make -C syn synth DESIGN_NAME=ptd_ext_store_flat` |
+| Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The two encoder core pieces are from the final tree, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
+| Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,253,461 cells (147,249 flops, 399 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 140 fakeregfile_32x46), 279,044 um2, worst setup -729.1 ps on 1,072 endpoints, every one a macro write-data pin of `u_ext_store` (see known issues) | no negative slack | `make synth` (2 h 22 min, 6.3 GB peak), on the tree before the DMA error-reaction change |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 166,809 (18,532, 31), `u_agu` 73,707 (10,110, 96), `u_csr` 2,697 (317), `u_derm` 107,761 (9,036), `u_dma` 105,589 (18,420, 50), `u_ext_store` 40,995 (3,567, 176), `u_iter_ctrl` 21,541 (3,819), `u_job_queue` 49,613 (7,954, 14), `u_llr_store` 13,414 (199, 16), `u_output` 8,665 (1,999), `u_perm_net` 49,583 (3,578), `u_siso_array` glue 52,530 (5,942, 16), each of 8 engines about 70,050 (7,972) | | `make -C syn units` after `make synth` |
 | Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
@@ -199,6 +199,13 @@ The results below were measured by the make target named in each row.
   `ptd_jq_order_chk`.
 * The memory model of the testbench does not check that bursts of one ID
   keep transfer order.
+* `rtl/chk/ptd_jq_order_chk.sv` holds about 870 lines, past the limit of
+  about 600 lines per file, because the fetch-side invariants of the
+  induction proof sit next to the retire-order checks. A split into two
+  bound checkers was tried and passed `make test-jq`, but the invariants
+  read the checker's descriptor and wait-list models, so the split copied
+  those models into both files. It was not taken. A shared model module
+  would allow the split.
 * `make synth` of the current tree fails setup by 729.1 ps before
   placement, on 1,072 macro write-data pins of `u_ext_store`. The
   hard-decision slices write one bit spread over the 32 data pins of a
@@ -242,8 +249,14 @@ The results below were measured by the make target named in each row.
     slack at -153 ps, on row-queue flops loaded from ports that come from the
     expander piece. The 300 ps clock latency of the SDC's virtual clock does
     not match this piece's clock tree.
-  - `ptd_iter_ctrl` (two earlier stops in detailed routing) and the SISO
-    array glue (clock-tree hold failure with the earlier SDC) were not run
+  - `ptd_iter_ctrl` (21,466 cells) reached detailed routing clean. After
+    clock-tree synthesis (2,892 hold buffers) and global routing the repair
+    found no setup or hold violation. The out-of-memory killer stopped it at 90 %
+    of the first detailed-routing iteration (2,367 violations still to fix,
+    7.6 GB, 1 h 8 min in all) while the unit and top-level tests ran beside
+    it. That is its third stop in detailed routing, each for memory, none on
+    a design fault. It needs a run with the machine to itself. The SISO
+    array glue (clock-tree hold failure with the earlier SDC) was not run
     again.
   - Not yet laid out: `ptd_agu_table`, `ptd_siso_engine`, `ptd_perm_net`,
     `ptd_ext_store` and the other pieces of `ptd_derm`, `ptd_dma` and
@@ -252,13 +265,6 @@ The results below were measured by the make target named in each row.
     inside `ptd_derm`. Pieces made by `syn/cut.tcl` have only been
     synthesized and, for the `ptd_derm` body, taken through clock-tree
     synthesis.
-  - The encoder's table-check part (`ptd_enc_seen`) fails setup by
-    10,303.2 ps at synthesis, on the job-start clear of its 3,072 map flops.
-    Each of them has its own reset gate, and before placement the clear port
-    drives all of these gates with no buffer, as `rst_n` does in every unit.
-    `syn/timing.tcl` leaves `rst_n` out of the timing before placement for
-    this reason but not the clear. The 3,073 failing endpoints are the map
-    flops and the repeat flag, which the clear also resets.
 * Apart from the written exceptions, no storage of `ptd_dma` or
   `ptd_encoder` holds more than 4,096 bits in flops (read from the RTL and
   the register list of `make -C syn units`). The largest are the W queue of
