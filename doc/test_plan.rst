@@ -99,12 +99,12 @@ an 8-core machine.
 ==================================  ==================================  ==============
 Quantity                            Result                              Target
 ==================================  ==================================  ==============
-Line coverage                       925 of 949 points, 97.47%           at least 90%
-Branch coverage                     1,704 of 1,735 points, 98.21%       at least 90%
+Line coverage                       930 of 947 points, 98.20%           at least 90%
+Branch coverage                     1,708 of 1,730 points, 98.73%       at least 90%
 Cover points hit                    89 of 89                            all
 Excluded points                     0
-Runs with data                      227
-make test with coverage             916 s
+Runs with data                      236
+make test with coverage             2,011 s on a loaded machine
 ==================================  ==================================  ==============
 
 3. Cover points
@@ -474,8 +474,8 @@ to end in simulation.
 The job-queue tasks of the last ``make -j2 formal`` run are listed below. The
 whole target, with the 14 QPP tasks (all PASS, depth 49 to 78, 27 to 74 s
 each), took 384 s of wall time on a shared machine with a load of about 11.
-Each engine run is single-threaded. ``make ci`` has not been run since the
-fetch tasks became proofs by induction.
+Each engine run is single-threaded. In ``make ci`` on the same tree the
+fetch tasks took 17 s (``fetch2``) and 28 s (``fetch4``).
 
 =================  ============  ==========  ===========  ========  ========
 Task               Harness       Ring        Engine       Depth     Time (s)

@@ -40,10 +40,13 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 
 The test command is `make -j4 ci`, which runs lint, test, elab, coverage,
 formal and mutants. `.ci/run` installs what is missing and calls it. On a
-clean clone with an empty HOME it took 1,292 seconds on this 8-core
-machine (`.ci/run`). Of that, `make test` with coverage took 916 seconds
-and `make mutants` 375 seconds at four jobs. 149 of the 150 top-level runs
-pass and `throughput_harq` is the one known failure.
+clean clone with an empty HOME it took 2,585 seconds on this 8-core
+machine (`.ci/run`), while a full-top synthesis, a layout and unit
+syntheses ran beside it. Of that, `make test` with coverage took 2,011
+seconds and `make mutants` 565 seconds at four jobs. The last run on an
+otherwise idle machine, before this round added 9 top-level runs, took
+1,292 seconds. 158 of the 159 top-level runs pass and `throughput_harq` is
+the one known failure.
 
 | Target | What it runs |
 | --- | --- |
@@ -136,13 +139,13 @@ The results below were measured by the make target named in each row.
 | Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
 | Descriptors CONS runs ahead of the records of its ring behind a full completion ring of 4 entries, decode and encode ring | 23 and 43 on the default build, 24 and 18 on the build without options | at most 25 and 44, 20 for the encode ring without the encoder (section 4.3) | `make test-top` (`cpl_full_cons*`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
-| Line, branch and cover-point coverage of `rtl/*.sv` | 97.47 % of lines (925 of 949 points), 98.21 % of branches (1,704 of 1,735), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
+| Line, branch and cover-point coverage of `rtl/*.sv` | 98.20 % of lines (930 of 947 points), 98.73 % of branches (1,708 of 1,730), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 31 invariants) on rings of 2 (26 s) and on rings of 2 and 4 (32 s) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | `make formal` run time, 20 tasks two at a time | 384 s in all, longest task 74 s (`k64_m1`), load about 11 | | `make -j2 formal` |
-| Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 375 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
+| Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 565 s at 4 jobs with ccache on a loaded machine | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Layout of `ptd_csr` (2,136 cells), 450 MHz, WC and BC | 2,467 of 2,467 nets routed, 0 DRC, setup +667.3 / +1,160.3 ps, hold +19.1 / +48.8 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` (15 min, 2.4 GB) |
 | Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,135 of 13,135 nets routed, 0 DRC, setup +975.9 / +1,258.6 ps, hold +19.9 / +49.6 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` (58 min, 4.7 GB) |
 | Layout of `ptd_agu` without the table (21,424 cells), 450 MHz, WC and BC | 24,127 of 24,127 nets routed, 0 DRC, setup +793.2 / +1,171.2 ps, hold +39.4 / +41.0 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_agu_core_flat` (86 min, 8.1 GB) |
