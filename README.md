@@ -152,7 +152,7 @@ The results below were measured by the make target named in each row.
 | Layout of the `ptd_derm` byte window (14,719 cells, stands for the input and HARQ windows), 450 MHz, WC and BC | 14,601 of 14,601 nets routed, 0 DRC, setup +942.2 / +1,268.7 ps, hold +43.2 / +51.7 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_derm_bytes_flat` (61 min) |
 | Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The two encoder core pieces are from the final tree, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
-| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,253,461 cells (147,249 flops, 399 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 140 fakeregfile_32x46), 279,044 um2, worst setup -729.1 ps on 1,072 endpoints, every one a macro write-data pin of `u_ext_store` (see known issues) | no negative slack | `make synth` (2 h 22 min, 6.3 GB peak), on the tree before the DMA error-reaction change |
+| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,273,414 cells (147,660 flops, 399 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 140 fakeregfile_32x46), 281,114 um2, worst setup +522.5 ps, no failing endpoint; the worst path runs between two DMA write clients (30 levels) | no negative slack | `make synth` (synthesis 2 h 3 min, 5.7 GB peak, on a shared machine), on the tree before the last merges of this round, which changed `ptd_agu_table`, `ptd_siso_array`, `ptd_jq_complete` and the job-queue checkers |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 166,809 (18,532, 31), `u_agu` 73,707 (10,110, 96), `u_csr` 2,697 (317), `u_derm` 107,761 (9,036), `u_dma` 105,589 (18,420, 50), `u_ext_store` 40,995 (3,567, 176), `u_iter_ctrl` 21,541 (3,819), `u_job_queue` 49,613 (7,954, 14), `u_llr_store` 13,414 (199, 16), `u_output` 8,665 (1,999), `u_perm_net` 49,583 (3,578), `u_siso_array` glue 52,530 (5,942, 16), each of 8 engines about 70,050 (7,972) | | `make -C syn units` after `make synth` |
 | Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
 
@@ -209,19 +209,19 @@ The results below were measured by the make target named in each row.
   read the checker's descriptor and wait-list models, so the split copied
   those models into both files. It was not taken. A shared model module
   would allow the split.
-* `make synth` of the current tree fails setup by 729.1 ps before
-  placement, on 1,072 macro write-data pins of `u_ext_store`. The
-  hard-decision slices write one bit spread over the 32 data pins of a
-  masked macro, so one output bit of the permutation network's 15-level
-  write mux drives 67 macro pins (335 fF) with no buffer, and that one gate
-  takes 2,159 ps. Before the hard-decision sets moved into macros the worst
-  slack was +514.5 ps. The hard-decision write now passes a register in
-  `ptd_ext_store`, with a bypass so that a read still sees every earlier
-  write, but the top has not been synthesized again with it. The figures
-  are from the tree before that register and the DMA error-reaction
-  change. The slang front end gives every instance its own
-  module, so the eight engines are mapped eight times, which is most of the
-  2 h 22 min.
+* `make synth` ran on the tree before the last merges of this round. It
+  meets 450 MHz before placement with +522.5 ps. The register on the
+  hard-decision write removed the earlier failure of 729.1 ps on the macro
+  write-data pins of `u_ext_store`. The later merges changed
+  `ptd_agu_table` (a registered clear per bank of its duplicate map),
+  `ptd_siso_array` (the per-engine enable copies, which synthesis had
+  merged into one flop in that netlist), `ptd_jq_complete` and the
+  checkers, so the top has to be synthesized again for the release.
+  `ptd_agu_table` meets timing alone on the final tree (+658.4 ps). The
+  enable copies sit in the array control, which no layout piece holds, so
+  only the next top synthesis times them. The slang front end
+  gives every instance its own module, so the eight engines are mapped
+  eight times, which is most of the 2 h 3 min.
 * `make test-gl-reset` fails on the netlist of the earlier synthesis
   (Icarus, from X): `m_axi_wvalid` turns X from the fourth cycle after reset
   and the other 10 control outputs stay known. The cause is X pessimism of
@@ -243,10 +243,14 @@ The results below were measured by the make target named in each row.
     Its best figure is from the earlier SDC, 18 hold violations (worst
     -13.4 ps) after clock-tree synthesis. Detailed routing here needs more
     memory than this machine leaves beside other work.
-  - `ptd_llr_store` failed power-grid insertion (a channel between macros too
-    narrow for the straps) with a 2 um macro halo. With the 5 um halo now in
-    `syn/config.mk` it passed the power grid, and global placement was stopped
-    at iteration 1,450 (overflow 0.49) to free the machine.
+  - `ptd_llr_store` (13,536 cells, 16 macros) passes the power grid with
+    the 5 um macro halo. With routability-driven placement, global
+    placement stalled twice near an overflow of 0.4, so the unit is now
+    placed without it (`syn/config.mk`). It then placed, passed clock-tree
+    synthesis (1,067 hold buffers) and reached global routing, which was
+    removing overflow (iteration 6 of 30) when it was stopped to free the
+    machine for the netlist reset check. Whether its macro buses route is
+    still open.
   - The body of `ptd_derm` (19,404 cells) failed clock-tree synthesis: hold
     repair reached the buffer limit after 4,679 buffers with the worst hold
     slack at -153 ps, on row-queue flops loaded from ports that come from the
