@@ -153,7 +153,7 @@ The results below were measured by the make target named in each row.
 | Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The two encoder core pieces are from the final tree, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,273,414 cells (147,660 flops, 399 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 140 fakeregfile_32x46), 281,114 um2, worst setup +522.5 ps, no failing endpoint; the worst path runs between two DMA write clients (30 levels) | no negative slack | `make synth` (synthesis 2 h 3 min, 5.7 GB peak, on a shared machine), on the tree before the last merges of this round, which changed `ptd_agu_table`, `ptd_siso_array`, `ptd_jq_complete` and the job-queue checkers |
-| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 166,809 (18,532, 31), `u_agu` 73,707 (10,110, 96), `u_csr` 2,697 (317), `u_derm` 107,761 (9,036), `u_dma` 105,589 (18,420, 50), `u_ext_store` 40,995 (3,567, 176), `u_iter_ctrl` 21,541 (3,819), `u_job_queue` 49,613 (7,954, 14), `u_llr_store` 13,414 (199, 16), `u_output` 8,665 (1,999), `u_perm_net` 49,583 (3,578), `u_siso_array` glue 52,530 (5,942, 16), each of 8 engines about 70,050 (7,972) | | `make -C syn units` after `make synth` |
+| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,795 (18,534, 31), `u_agu` 73,345 (10,110, 96), `u_csr` 2,792 (317), `u_derm` 107,331 (9,036), `u_dma` 106,410 (18,420, 50), `u_ext_store` 45,754 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,748 (7,954, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 49,783 (3,578), `u_siso_array` glue 53,211 (5,942, 16), each of 8 engines about 70,900 (7,972) | | `make -C syn units` after `make synth` (part of `make synth`, 2 h 11 min and 6.4 GB peak in all) |
 | Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
 
 ## Known issues
