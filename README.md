@@ -154,6 +154,7 @@ The results below were measured by the make target named in each row.
 | Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,273,414 cells (147,660 flops, 399 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 140 fakeregfile_32x46), 281,114 um2, worst setup +522.5 ps, no failing endpoint; the worst path runs between two DMA write clients (30 levels) | no negative slack | `make synth` (synthesis 2 h 3 min, 5.7 GB peak, on a shared machine), on the tree before the last merges of this round, which changed `ptd_agu_table`, `ptd_siso_array`, `ptd_jq_complete` and the job-queue checkers |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,795 (18,534, 31), `u_agu` 73,345 (10,110, 96), `u_csr` 2,792 (317), `u_derm` 107,331 (9,036), `u_dma` 106,410 (18,420, 50), `u_ext_store` 45,754 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,748 (7,954, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 49,783 (3,578), `u_siso_array` glue 53,211 (5,942, 16), each of 8 engines about 70,900 (7,972) | | `make -C syn units` after `make synth` (part of `make synth`, 2 h 11 min and 6.4 GB peak in all) |
+| Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` (about 8 min) |
 | Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
 
 ## Known issues
@@ -222,18 +223,11 @@ The results below were measured by the make target named in each row.
   only the next top synthesis times them. The slang front end
   gives every instance its own module, so the eight engines are mapped
   eight times, which is most of the 2 h 3 min.
-* `make test-gl-reset` fails on the netlist of the earlier synthesis
-  (Icarus, from X): `m_axi_wvalid` turns X from the fourth cycle after reset
-  and the other 10 control outputs stay known. The cause is X pessimism of
-  the gate models, not a design fault. Synthesis folded the synchronous reset
-  of `u_dma.u_wr.u_order.count[3]` into its next-state logic, so with
-  `rst_n` low its D input is 0 for either value of the flop (proven with
-  Yosys `sat` on the netlist), but the gate models give X AND X = X. Keeping
-  each synchronous reset as its own gate at the flop D in synthesis would
-  remove it. It has not been run on the new netlist, whose Icarus build
-  needs about 14 GB. `make test-gl-top` has not run: Verilator needs more
-  than 9.7 GB for the 1.25 million-cell netlist, more than was free beside
-  the layouts.
+* `make test-gl-top` has not run on any netlist: Verilator needs more than
+  9.7 GB for the 1.27 million-cell netlist, more than was free beside the
+  other work. `make test-gl-reset` passes on this round's netlist (see
+  Measured results), which is from the tree before the last merges of this
+  round, like the synthesis figures.
 * `make pnr` has finished clean for `ptd_csr`, `ptd_output`, `ptd_agu`
   without its table and the byte window of `ptd_derm`, all with the current
   SDC. The other units miss or have not run:
