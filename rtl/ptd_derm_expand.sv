@@ -145,10 +145,12 @@ module ptd_derm_expand
   assign in_ok = (in_avail >= IN_COUNT_W'(take));
   assign harq_ok = !use_harq || (harq_avail >= HARQ_COUNT_W'(s2_len_q));
 
+  // The row entries leave this unit without a register, so the input shift is
+  // applied here and only the combining add stays in front of them.
   always_comb begin
     for (int i = 0; i < ROW_LANES; i++) begin
       kept[i]  = s2_sent_q[i] && (remain_q > E_W'(s2_prefix_q[i]));
-      value[i] = kept[i] ? in_window[8*s2_prefix_q[i][LANE_W-1:0]+:8] : '0;
+      value[i] = kept[i] ? shift_in(in_window[8*s2_prefix_q[i][LANE_W-1:0]+:8], in_shift) : '0;
       base[i]  = (use_harq && (i < s2_len_q)) ? harq_window[8*i+:8] : '0;
     end
   end
@@ -160,9 +162,8 @@ module ptd_derm_expand
   assign r_done       = (remain_q == '0);
 
   // ===========================================================================
-  // Shift, combine and row assembly
+  // Combine and row assembly
   // ===========================================================================
-  lanes_t shifted;
   lanes_t sum;
   lanes_t p1_row;
   lanes_t p2_row;
@@ -171,8 +172,7 @@ module ptd_derm_expand
 
   always_comb begin
     for (int i = 0; i < ROW_LANES; i++) begin
-      shifted[i] = s3_kept_q[i] ? shift_in(s3_value_q[i], in_shift) : '0;
-      sum[i]     = add_sat8(s3_base_q[i], shifted[i]);
+      sum[i] = add_sat8(s3_base_q[i], s3_value_q[i]);
     end
   end
 
@@ -300,7 +300,7 @@ module ptd_derm_expand
     if (s3_fire && s3_region_q == REGION_TSYS) begin
       for (int j = 0; j < TAIL_LLRS; j++) begin
         if (j < int'(two_m)) begin
-          tail_q[j] <= s3_first_pass_q ? sum[j] : add_sat8(tail_q[j], shifted[j]);
+          tail_q[j] <= s3_first_pass_q ? sum[j] : add_sat8(tail_q[j], s3_value_q[j]);
         end
       end
     end
@@ -308,7 +308,7 @@ module ptd_derm_expand
       for (int j = 0; j < TAIL_LLRS; j++) begin
         if (j >= int'(two_m) && j < 2 * int'(two_m)) begin
           tail_q[j] <= s3_first_pass_q ? sum[j-int'(two_m)] :
-              add_sat8(tail_q[j], shifted[j-int'(two_m)]);
+              add_sat8(tail_q[j], s3_value_q[j-int'(two_m)]);
         end
       end
     end
