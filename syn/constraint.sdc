@@ -12,7 +12,27 @@ create_clock -name core_clock -period $clk_period $clk_port
 # loaded straight from a port fails hold by the depth of its own tree. The
 # core clock has the same ideal latency until the tree is built.
 create_clock -name io_clock -period $clk_period
-set_clock_latency $clk_latency [get_clocks {core_clock io_clock}]
+
+# A piece listed here carries the insertion delay measured on its own tree,
+# the mean clock arrival over its flops after clock-tree synthesis at WC. Its
+# virtual clock takes it as source latency, because the flow marks every clock
+# propagated after clock-tree synthesis and a virtual clock then keeps only its
+# source latency. The other pieces keep the ideal latency, so their ports lose
+# it from clock-tree synthesis on.
+#   ptd_derm_body_flat  330 ps over 2,997 flops (310 to 386 ps). Its row queue
+#                       is loaded from ports of the expander piece, and without
+#                       the latency hold repair ran out of buffers there.
+set piece_latency {
+  ptd_derm_body_flat 330
+}
+set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
+if { [dict exists $piece_latency $piece] } {
+  set clk_latency [dict get $piece_latency $piece]
+  set_clock_latency $clk_latency [get_clocks core_clock]
+  set_clock_latency -source $clk_latency [get_clocks io_clock]
+} else {
+  set_clock_latency $clk_latency [get_clocks {core_clock io_clock}]
+}
 
 set inputs [delete_from_list [all_inputs] $clk_port]
 
