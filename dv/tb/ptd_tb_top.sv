@@ -228,6 +228,37 @@ module ptd_tb_top
       .rlast  (m_axi_rlast)
   );
 
+  ptd_axi_mem_chk #(
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_mem_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast)
+  );
+
   ptd_axil_master u_axil (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -414,6 +445,7 @@ module ptd_tb_top
     if (u_mem.unused_faults() != "") fail(u_mem.unused_faults());
     u_irq_check.finish();
     u_mem.report();
+    u_mem_chk.report();
     $display("PASS %s", test_name);
     $finish;
   end

@@ -9,6 +9,7 @@ BUILD_CFG ?= default
 TB_SOURCES := $(TB_DIR)/ptd_tb_pkg.sv \
               $(TB_DIR)/ptd_axi_mem_bfm.sv \
               $(TB_DIR)/ptd_axi_mgr_chk.sv \
+              $(TB_DIR)/ptd_axi_mem_chk.sv \
               $(TB_DIR)/ptd_axil_master.sv \
               $(TB_DIR)/ptd_irq_monitor.sv \
               $(TB_DIR)/ptd_irq_checker.sv \
