@@ -37,6 +37,82 @@ Target          Testbench and runs
 ``test-top``    Top level, the runs of ``dv/tests/top_tests.txt``, both builds
 ==============  ================================================================
 
+1.1 AXI4 port checks
+--------------------
+
+Three parts of the top-level testbench check the AXI4 port in every run of
+``test-top``. The memory model (``ptd_axi_mem_bfm``) checks each request as
+it accepts it. The manager checker (``ptd_axi_mgr_chk``) checks the bursts of
+the block against the buffers of the descriptors it has seen on the port. The
+memory checker (``ptd_axi_mem_chk``) checks the responses of the memory model
+against the requests of each ID. It reads the port signals, the memory
+contents, the error ranges of the test and the error plusargs, but none of
+the model's queues, so it does not share a fault in how the model orders its
+responses. It works the same way in every reordering, interleaving and stall
+setting of the memory.
+
+The rules are listed below.
+
+===================  ==========================================================
+Checker              Rule
+===================  ==========================================================
+Memory model         INCR bursts of size 5 and at most 32 beats that do not
+                     cross 4 KiB, cache 0011, prot 000
+Memory model         At most 8 read and 8 write bursts outstanding
+Memory model         AR, AW and W held stable until ready
+Memory model         WLAST on the last beat of each burst, no strobe below the
+                     start address
+Manager checker      Each burst on a client ID of the build
+Manager checker      Each data transfer starts a buffer of a descriptor read
+                     on the port and is split only at the 32-beat limit or a
+                     4 KiB boundary
+Manager checker      Bursts of one ID in transfer order, with no other transfer
+                     of the ID between the bursts of one transfer
+Manager checker      Write strobes cover exactly the bytes of the buffer where
+                     the buffer is known, and every strobe of a record write
+                     is set
+Manager checker      Descriptor reads on whole descriptors, record writes on
+                     record boundaries
+Manager checker      At most one burst of a failed transfer after its error
+                     response, and a later write transfer of the ID only after
+                     every burst of the failed one has its response
+Manager checker      HARQ read only after the last write response of the
+                     write-back to the same bytes
+Manager checker      No data transfer left unfinished without an error at the
+                     end of the run
+Memory checker       Every R beat and B response on an ID with a request
+                     outstanding
+Memory checker       Each R beat belongs to the oldest unfinished read of its
+                     ID, and its data equals the memory line at its address
+Memory checker       RLAST on exactly the last beat of the burst
+Memory checker       RRESP of every beat is the injected error of its burst,
+                     else the error of a range that holds the beat, else OKAY
+Memory checker       A B response only for the oldest write of its ID whose
+                     address and every W beat were accepted in earlier cycles
+Memory checker       BRESP is OKAY for a write without an error, else the
+                     injected error or that of a range one of its beats touches
+===================  ==========================================================
+
+Two write responses of one ID with the same code, and two reads of one ID
+with the same length and data, look the same on the port. A swap of them is
+not caught, and it does not change what the block receives. Read data is
+compared with the memory contents in the cycle of its handshake, so a write
+to the same beat while the read is in flight would fail the run. The buffers
+of one run never share a beat, and the manager checker fails a HARQ read that
+overtakes its write-back.
+
+Each rule of the memory checker was seen to fail on a copy of the memory
+model, kept outside the repository, with one planted fault per run. The
+faults were two read bursts of one ID swapped, both with reordering across
+IDs (the settings of ``axi_free_k6144``) and without it (``k6144_m1`` with
+``+axi_reorder=0``), two write responses of one ID swapped where one carried
+an error (``cpl_err_inflight``), RLAST one beat early, the injected read or
+write error moved to the next burst of its ID, and an R beat or a B response
+on an unused ID. Every run stopped at the first wrong response, by cycle
+4,341, far below the watchdog. Without the memory checker the swapped reads
+were found only by the completion records about 10,000 and 26,000 cycles
+later, and the moved write error was not found.
+
 2. Coverage measurement
 =======================
 

@@ -135,6 +135,7 @@ The results below were measured by the make target named in each row.
 | Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options | every frame | `make frames` |
 | Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds | 33 of 33 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | AXI4 manager rules of section 2.4 on every top-level run (client IDs, burst lengths and splits, transfer order per ID, write strobes, stop after an error, HARQ read after write-back), with a memory that reorders responses across IDs, interleaves read data and stalls every channel | every run passes the checker, including 9 runs with the widest memory freedom (`axi_free_*`) | every run | `make test-top` |
+| Memory responses on every top-level run against the requests of each ID (`doc/test_plan.rst`, section 1.1): each R beat and B response on the oldest open request of its ID, read data equal to the memory line, RLAST on the last beat, RRESP and BRESP of injected errors and error ranges on the right burst | no failure in any of the 159 runs, both builds (158 pass, `throughput_harq` fails on its rate only) | every run | `make test-top` |
 | Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6, each completion burst a write of its own | 13 of 13 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`, `cpl_page_ref*`) |
 | Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
 | Descriptors CONS runs ahead of the records of its ring behind a full completion ring of 4 entries, decode and encode ring | 23 and 43 on the default build, 24 and 18 on the build without options | at most 25 and 44, 20 for the encode ring without the encoder (section 4.3) | `make test-top` (`cpl_full_cons*`) |
@@ -201,8 +202,6 @@ The results below were measured by the make target named in each row.
   start at zero. The wiring between the fetch and completion parts inside
   `ptd_job_queue` and the interrupt unit are checked only in simulation by
   `ptd_jq_order_chk`.
-* The memory model of the testbench does not check that bursts of one ID
-  keep transfer order.
 * `rtl/chk/ptd_jq_order_chk.sv` holds about 870 lines, past the limit of
   about 600 lines per file, because the fetch-side invariants of the
   induction proof sit next to the retire-order checks. A split into two
