@@ -43,7 +43,7 @@ mutants: | $(if $(filter ci,$(MAKECMDGOALS)),test)
 # =============================================================================
 # Lint
 # =============================================================================
-lint: lint-default lint-minimal
+lint: lint-default lint-minimal tb-lint
 
 lint-default:
 	$(VERILATOR_LINT) -f $(DEFAULT_F) -f $(CHECK_F)

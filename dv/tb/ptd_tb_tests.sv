@@ -1797,7 +1797,7 @@ module ptd_tb_tests
         while (posted[r] < JOBS && posted[r] - received[r] < size - 1) begin
           index = u_drv.next_index(r);
           if ($urandom_range(5, 0) == 0) begin
-            resp = $urandom_range(1, 0) ? RESP_SLVERR : RESP_DECERR;
+            resp = ($urandom_range(1, 0) != 0) ? RESP_SLVERR : RESP_DECERR;
             low  = u_drv.slot_address(r, index) + longint'($urandom_range(3, 0)) * BEAT_BYTES;
             u_mem.mem.write_desc(u_drv.slot_address(r, index), desc_pack(
                                  desc_decode_k40(32'h5A_0000 + posted[r], 0, 0)));

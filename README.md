@@ -50,7 +50,7 @@ the one known failure.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and on the build with the four options left out. Waivers are in `rtl/lint/ptd_lint.vlt`, each with its reason. |
+| `make lint` | Verilator `-Wall` and slang on the default build, on the build with the four options left out and on the testbench. Waivers are in `rtl/lint/ptd_lint.vlt` and `dv/tb/ptd_tb_lint.vlt`, each with its reason. |
 | `make test` | Unit tests and top-level tests in parallel, including frames 0 to 23 of the sampled frames. A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
 | `make coverage` | The line, branch and cover-point report of the coverage runs against `doc/test_plan.rst`. It fails on missing run data, an unparsed line, a point not hit or a figure under 90 %. |
