@@ -10,6 +10,9 @@ rtl/chk/ptd_dma_wr_client_chk.sv
 rtl/chk/ptd_ext_store_chk.sv
 rtl/chk/ptd_iter_ctrl_chk.sv
 rtl/chk/ptd_job_queue_chk.sv
+rtl/chk/ptd_jq_desc_model.sv
+rtl/chk/ptd_jq_retire_chk.sv
+rtl/chk/ptd_jq_fetch_chk.sv
 rtl/chk/ptd_jq_order_chk.sv
 rtl/chk/ptd_llr_store_chk.sv
 rtl/chk/ptd_output_chk.sv

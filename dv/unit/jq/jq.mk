@@ -27,6 +27,9 @@ JQ_RTL := \
 
 JQ_CHK := \
 	$(JQ_ROOT)/rtl/chk/ptd_job_queue_chk.sv \
+	$(JQ_ROOT)/rtl/chk/ptd_jq_desc_model.sv \
+	$(JQ_ROOT)/rtl/chk/ptd_jq_retire_chk.sv \
+	$(JQ_ROOT)/rtl/chk/ptd_jq_fetch_chk.sv \
 	$(JQ_ROOT)/rtl/chk/ptd_jq_order_chk.sv \
 	$(JQ_ROOT)/rtl/chk/ptd_axil_chk.sv
 
