@@ -320,9 +320,11 @@ design must not read such a register before writing it. The proofs assume
 this, and the simulations from random initial state check it.
 
 The properties are listed below. Each is an immediate assertion in the
-harness and a concurrent assertion of the same name in the bound checker
-``ptd_jq_order_chk``, which is on in ``make test-jq`` and every top-level run,
-except where the table says otherwise.
+harness and, except where the table says otherwise, a concurrent assertion
+of the same name in ``ptd_jq_retire_chk``. That checker, the fetch checker
+below and one descriptor model per ring (``ptd_jq_desc_model``), which both
+checkers read, are bound to ``ptd_job_queue`` through ``ptd_jq_order_chk``.
+They are on in ``make test-jq`` and every top-level run.
 
 ======================  =====================================================
 Property                Meaning
@@ -386,7 +388,7 @@ design's own state to the models of the harness: the transfer FIFO to the
 read port, the reservations and the fetch index to CONS, and every consumed
 descriptor to the stage that holds it. Each is an immediate assertion in the
 harness and, where it speaks only of the design, a concurrent assertion of
-the same name in ``ptd_jq_order_chk``, where it holds at the full sizes. The
+the same name in ``ptd_jq_fetch_chk``, where it holds at the full sizes. The
 others concern the proof's descriptors, its read model or the QPP stub and
 are marked proof only. Because the queue rows and the assembly register have
 no reset, ``a_row_blank`` is checked in every cycle, reset included.
@@ -465,8 +467,9 @@ Invariant                                Meaning
 
 The split leaves the wiring between the two parts in ``ptd_job_queue`` (the
 ring of each finished job and the path for encode jobs without the encoder)
-and the interrupt unit outside the proofs. The order checker covers them end
-to end in simulation.
+and the interrupt unit outside the proofs. ``ptd_jq_retire_chk`` covers the
+wiring end to end in simulation. The interrupt unit is checked by
+``tb_jq`` and by the interrupt reference of the top-level testbench.
 
 6.3 Results
 -----------

@@ -193,23 +193,17 @@ The results below were measured by the make target named in each row.
   holds at most one descriptor from CONS to PROD - 1, so only the task on
   rings of 4 has two transfers of one ring in flight. Ten of the 31
   invariants of the fetch induction speak of the proof's own descriptors,
-  read model or QPP stub, so they have no counterpart in `ptd_jq_order_chk`.
+  read model or QPP stub, so they have no counterpart in `ptd_jq_fetch_chk`.
   Fetch progress is proven only to depth 60 and needs the environment
   cooperative within 6 cycles of reset. Completion order and phase on rings
   of 4 are bounded at depth 25, because abc pdr did not converge there (28
   minutes). In the proofs the QPP test is a stub and registers without reset
   start at zero. The wiring between the fetch and completion parts inside
-  `ptd_job_queue` and the interrupt unit are checked only in simulation by
-  `ptd_jq_order_chk`.
+  `ptd_job_queue` is checked only in simulation, by `ptd_jq_retire_chk`,
+  and the interrupt unit only by `make test-jq` and the interrupt reference
+  of the top-level runs.
 * The memory model of the testbench does not check that bursts of one ID
   keep transfer order.
-* `rtl/chk/ptd_jq_order_chk.sv` holds about 870 lines, past the limit of
-  about 600 lines per file, because the fetch-side invariants of the
-  induction proof sit next to the retire-order checks. A split into two
-  bound checkers was tried and passed `make test-jq`, but the invariants
-  read the checker's descriptor and wait-list models, so the split copied
-  those models into both files. It was not taken. A shared model module
-  would allow the split.
 * `make synth` ran on the tree before the last merges of this round. It
   meets 450 MHz before placement with +522.5 ps. The register on the
   hard-decision write removed the earlier failure of 729.1 ps on the macro
