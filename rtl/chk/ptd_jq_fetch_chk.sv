@@ -213,7 +213,7 @@ module ptd_jq_fetch_chk
   // Oldest first, the consumed descriptors of a ring sit in its checker
   // units from the retire pick on, in the assembly register and in the
   // prefetch queue from its head. The one pushed last cycle is not in the
-  // wait list yet and is taken from CONS_LAST.
+  // wait list yet, and the ring model ends each line with it.
   open_t       line         [RINGS] [       LINES];
   logic        in_stage     [RINGS];
   logic  [1:0] unit_state   [RINGS] [CHECKERS_MAX];
