@@ -34,6 +34,7 @@ rtl/ptd_derm_walk.sv
 rtl/ptd_derm_wb.sv
 rtl/ptd_dma.sv
 rtl/ptd_dma_arb.sv
+rtl/ptd_dma_burst_gen.sv
 rtl/ptd_dma_fifo.sv
 rtl/ptd_dma_rd.sv
 rtl/ptd_dma_rd_client.sv

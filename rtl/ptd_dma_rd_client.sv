@@ -46,16 +46,12 @@ module ptd_dma_rd_client
     input beat_t store_data
 );
 
-  localparam int unsigned BEAT_ADDR_W = ADDR_W - BEAT_OFS_W;
   localparam int unsigned XFER_W = DMA_XFER_W;
-  localparam int unsigned SPAN_W = DMA_LEN_W + 1;
   localparam int unsigned BURST_W = DMA_BURST_W;
-  localparam int unsigned PAGE_W = DMA_PAGE_W;
   localparam int unsigned FREE_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned PTR_W = $clog2(BUF_BEATS);
   localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned USED_W = $clog2(SLOTS + 1);
-  localparam int unsigned OPEN_W = $clog2(MAX_BURSTS + 1);
   localparam int unsigned STEP_W = $clog2(OUT_DEPTH + 1);
   localparam logic [BEAT_OFS_W:0] FULL_BEAT = (BEAT_OFS_W + 1)'(BEAT_BYTES);
 
@@ -71,181 +67,128 @@ module ptd_dma_rd_client
   } out_entry_t;
 
   // ===========================================================================
-  // Transfer table
+  // Transfer slots and burst issue
   // ===========================================================================
   // A slot is written at accept and freed when the output side has pushed
   // the transfer's last or error beat.
-  logic                          accept;
-  logic                          release_slot;
-  logic                          req_ready_q;
-  logic        [     USED_W-1:0] used_q;
-  logic        [     USED_W-1:0] used_next;
-  slot_t                         alloc_ptr_q;
+  logic                   accept;
+  slot_t                  alloc_slot;
+  logic                   release_slot;
+  logic  [    USED_W-1:0] used;
 
-  logic        [ BEAT_OFS_W-1:0] start_lane;
-  xfer_beats_t                   mem_beats;
-  xfer_beats_t                   out_beats;
+  logic  [    XFER_W-1:0] slot_out_beats[SLOTS];
+  logic  [BEAT_OFS_W-1:0] slot_shift    [SLOTS];
+  logic                   slot_extra    [SLOTS];
+  logic  [     SLOTS-1:0] slot_failed;
+  logic  [           1:0] slot_resp     [SLOTS];
+  logic  [    XFER_W-1:0] slot_rows     [SLOTS];
+  logic  [     SLOTS-1:0] slot_issued;
+  logic  [     SLOTS-1:0] slot_idle;
+  logic  [  BEAT_OFS_W:0] slot_tail     [SLOTS];
 
-  logic        [BEAT_ADDR_W-1:0] slot_beat_addr[SLOTS];
-  xfer_beats_t                   slot_mem_beats[SLOTS];
-  xfer_beats_t                   slot_out_beats[SLOTS];
-  logic        [    BURST_W-1:0] slot_first    [SLOTS];
-  logic        [ BEAT_OFS_W-1:0] slot_shift    [SLOTS];
-  logic        [   BEAT_OFS_W:0] slot_tail     [SLOTS];
-  logic                          slot_flush    [SLOTS];
+  logic                   issue_room;
+  logic                   issue_stop;
+  logic  [   BURST_W-1:0] issue_beats;
+  logic                   iss_valid;
+  logic                   iss_failed;
+  slot_t                  tag_slot;
+  logic                   tag_empty;
+  logic                   beat_fail;
 
-  // Memory beats span the start offset, client beats do not
-  assign accept = req_valid && req_ready_q;
-  assign start_lane = req_addr[BEAT_OFS_W-1:0];
-  assign mem_beats = XFER_W'((SPAN_W'(req_len) + SPAN_W'(start_lane) + SPAN_W'(BEAT_BYTES - 1))
-                             >> BEAT_OFS_W);
-  assign out_beats = XFER_W'((SPAN_W'(req_len) + SPAN_W'(BEAT_BYTES - 1)) >> BEAT_OFS_W);
+  // Only the bound checker reads iss_slot and issue_last. The load strobe is
+  // used by the write client alone.
+  slot_t                  iss_slot;
+  logic                   issue_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   load;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic  [    FREE_W-1:0] free_q;
+  logic                   drop_credit;
+  logic                   buf_re;
+
+  logic                   end_valid_q;
+  slot_t                  end_slot_q;
+  logic                   end_last_q;
+  logic                   end_mark_q;
+  logic                   end_keep_q;
+
+  // A burst is requested only when the whole of it fits in the buffer
+  assign beat_fail  = beat_valid && beat_resp[1];
+  assign issue_room = (free_q >= FREE_W'(issue_beats));
+  assign issue_stop = iss_valid && iss_failed;
+
+  ptd_dma_burst_gen #(
+      .SLOTS     (SLOTS),
+      .MAX_BURSTS(MAX_BURSTS)
+  ) u_burst (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid        (req_valid),
+      .req_ready        (req_ready),
+      .req_addr         (req_addr),
+      .req_len          (req_len),
+      .accept           (accept),
+      .alloc_slot       (alloc_slot),
+      .release_slot     (release_slot),
+      .used             (used),
+      .slot_client_beats(slot_out_beats),
+      .slot_shift       (slot_shift),
+      .slot_extra       (slot_extra),
+      .slot_failed      (slot_failed),
+      .slot_resp        (slot_resp),
+      .slot_rows        (slot_rows),
+      .slot_issued      (slot_issued),
+      .slot_idle        (slot_idle),
+      .issue_room       (issue_room),
+      .issue_stop       (issue_stop),
+      .issue_valid      (issue_valid),
+      .issue_addr       (issue_addr),
+      .issue_len        (issue_len),
+      .issue_beats      (issue_beats),
+      .issue_last       (issue_last),
+      .issue_grant      (issue_grant),
+      .iss_valid        (iss_valid),
+      .iss_slot         (iss_slot),
+      .iss_failed       (iss_failed),
+      .load             (load),
+      .tag_pop          (beat_valid && beat_last),
+      .tag_slot         (tag_slot),
+      .tag_empty        (tag_empty),
+      .fail_valid       (beat_fail),
+      .fail_resp        (beat_resp),
+      .close_valid      (end_valid_q && end_last_q),
+      .close_slot       (end_slot_q),
+      .row_valid        (end_valid_q && end_keep_q),
+      .row_slot         (end_slot_q)
+  );
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      slot_beat_addr[alloc_ptr_q] <= req_addr[ADDR_W-1:BEAT_OFS_W];
-      slot_mem_beats[alloc_ptr_q] <= mem_beats;
-      slot_out_beats[alloc_ptr_q] <= out_beats;
-      slot_first[alloc_ptr_q] <= dma_burst_length(mem_beats, req_addr[BEAT_OFS_W+:PAGE_W]);
-      slot_shift[alloc_ptr_q] <= start_lane;
-      slot_tail[alloc_ptr_q]      <= (req_len[BEAT_OFS_W-1:0] == '0) ? FULL_BEAT
-                                                                     : {1'b0, req_len[BEAT_OFS_W-1:0]};
-      slot_flush[alloc_ptr_q] <= (start_lane != '0) && (mem_beats == out_beats);
+      slot_tail[alloc_slot] <= (req_len[BEAT_OFS_W-1:0] == '0) ? FULL_BEAT
+                                                               : {1'b0, req_len[BEAT_OFS_W-1:0]};
     end
   end
 
-  assign used_next = used_q + USED_W'(accept) - USED_W'(release_slot);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      used_q      <= '0;
-      alloc_ptr_q <= '0;
-      req_ready_q <= 1'b0;
-    end else begin
-      used_q      <= used_next;
-      req_ready_q <= (used_next < USED_W'(SLOTS));
-      if (accept) begin
-        alloc_ptr_q <= alloc_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  assign req_ready = req_ready_q;
-
-  // ===========================================================================
-  // Burst issue
-  // ===========================================================================
-  logic                          iss_valid_q;
-  slot_t                         iss_slot_q;
-  slot_t                         load_ptr_q;
-  logic        [     USED_W-1:0] to_load_q;
-  logic        [BEAT_ADDR_W-1:0] next_beat_q;
-  xfer_beats_t                   beats_left_q;
-  logic        [    BURST_W-1:0] burst_q;
-  logic                          last_q;
-  logic        [     FREE_W-1:0] free_q;
-
-  logic                          iss_failed;
-  logic                          beat_fail;
-  logic                          iss_abandon;
-  logic                          iss_end;
-  logic                          load;
-  xfer_beats_t                   beats_rest;
-  logic        [    BURST_W-1:0] burst_next;
-  logic                          drop_credit;
-  logic                          buf_re;
-
-  logic        [      SLOTS-1:0] slot_failed_q;
-  logic        [      SLOTS-1:0] slot_issued_q;
-
-  // A failed transfer issues no further burst
-  assign iss_failed  = slot_failed_q[iss_slot_q];
-  assign iss_abandon = iss_valid_q && iss_failed;
-  assign iss_end     = (issue_grant && last_q) || iss_abandon;
-  assign load        = (to_load_q != '0) && (!iss_valid_q || iss_end);
-  assign beats_rest  = beats_left_q - XFER_W'(burst_q);
-  assign burst_next  = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
-
-  // A burst is requested only when the whole of it fits in the buffer. An
-  // error beat holds the request for one cycle, because the failure reaches
-  // slot_failed_q only in the next cycle.
-  assign beat_fail   = beat_valid && beat_resp[1];
-  assign issue_valid = iss_valid_q && !iss_failed && !beat_fail && (free_q >= FREE_W'(burst_q));
-  assign issue_addr  = {next_beat_q, {BEAT_OFS_W{1'b0}}};
-  assign issue_len   = AXI_LEN_W'(burst_q - 1'b1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      iss_valid_q <= 1'b0;
-      iss_slot_q  <= '0;
-      load_ptr_q  <= '0;
-      to_load_q   <= '0;
-    end else begin
-      to_load_q <= to_load_q + USED_W'(accept) - USED_W'(load);
-      if (load) begin
-        iss_valid_q <= 1'b1;
-        iss_slot_q  <= load_ptr_q;
-        load_ptr_q  <= load_ptr_q + 1'b1;
-      end else if (iss_end) begin
-        iss_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // The next burst length is ready in the cycle after a grant
-  always_ff @(posedge clk) begin
-    if (load) begin
-      next_beat_q  <= slot_beat_addr[load_ptr_q];
-      beats_left_q <= slot_mem_beats[load_ptr_q];
-      burst_q      <= slot_first[load_ptr_q];
-      last_q       <= (slot_mem_beats[load_ptr_q] == XFER_W'(slot_first[load_ptr_q]));
-    end else if (issue_grant) begin
-      next_beat_q  <= next_beat_q + BEAT_ADDR_W'(burst_q);
-      beats_left_q <= beats_rest;
-      burst_q      <= burst_next;
-      last_q       <= (beats_rest == XFER_W'(burst_next));
-    end
-  end
-
+  // Buffer credits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_q <= FREE_W'(BUF_BEATS);
     end else begin
-      free_q <= free_q - (issue_grant ? FREE_W'(burst_q) : '0)
+      free_q <= free_q - (issue_grant ? FREE_W'(issue_beats) : '0)
               + FREE_W'(drop_credit) + FREE_W'(buf_re);
     end
   end
 
   // ===========================================================================
-  // Burst tags and lookup stage
+  // Lookup stage
   // ===========================================================================
-  // Data of one ID returns in order, so the oldest open burst owns each beat.
-  slot_t              tag_slot;
-  logic               tag_empty;
-  // Occupancy is bounded by the open-burst limit and checked on the FIFO
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [OPEN_W-1:0] tag_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic               beat_failed;
-  logic               beat_bad;
-  logic               beat_mark;
-
-  ptd_dma_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(MAX_BURSTS)
-  ) u_tags (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (issue_grant),
-      .push_data(iss_slot_q),
-      .pop      (beat_valid && beat_last),
-      .head     (tag_slot),
-      .empty    (tag_empty),
-      .count    (tag_count)
-  );
-
   // Beats after the first error of a transfer are dropped here
-  assign beat_failed = slot_failed_q[tag_slot];
+  logic beat_failed;
+  logic beat_bad;
+  logic beat_mark;
+
+  assign beat_failed = slot_failed[tag_slot];
   assign beat_bad    = beat_resp[1];
   assign beat_keep   = !beat_failed && !beat_bad;
   assign beat_mark   = beat_bad && !beat_failed;
@@ -253,26 +196,17 @@ module ptd_dma_rd_client
   assign drop_credit = beat_valid && !beat_keep;
 
   // ===========================================================================
-  // Per-slot status
+  // Store-stage status
   // ===========================================================================
   // The beat's slot, last flag and mark follow it to the store stage, where
   // rows, failures and drained bursts are counted in buffer order.
-  logic                     mid_valid_q;
-  slot_t                    mid_slot_q;
-  logic                     mid_last_q;
-  logic                     mid_mark_q;
-  logic                     mid_keep_q;
-  logic                     end_valid_q;
-  slot_t                    end_slot_q;
-  logic                     end_last_q;
-  logic                     end_mark_q;
-  logic                     end_keep_q;
-
-  logic        [       1:0] slot_resp_q      [SLOTS];
-  logic        [ SLOTS-1:0] slot_fail_seen_q;
-  xfer_beats_t              slot_rows_q      [SLOTS];
-  logic        [OPEN_W-1:0] slot_open_q      [SLOTS];
-  slot_t                    out_ptr_q;
+  logic              mid_valid_q;
+  slot_t             mid_slot_q;
+  logic              mid_last_q;
+  logic              mid_mark_q;
+  logic              mid_keep_q;
+  logic  [SLOTS-1:0] slot_fail_seen_q;
+  slot_t             out_ptr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -297,40 +231,14 @@ module ptd_dma_rd_client
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_failed_q    <= '0;
-      slot_issued_q    <= '0;
       slot_fail_seen_q <= '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_resp_q[s] <= RESP_OKAY;
-        slot_rows_q[s] <= '0;
-        slot_open_q[s] <= '0;
-      end
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (accept && alloc_ptr_q == slot_t'(s)) begin
-          slot_failed_q[s]    <= 1'b0;
-          slot_issued_q[s]    <= 1'b0;
+        if (accept && alloc_slot == slot_t'(s)) begin
           slot_fail_seen_q[s] <= 1'b0;
-          slot_resp_q[s]      <= RESP_OKAY;
-          slot_rows_q[s]      <= '0;
-        end else begin
-          if (beat_valid && beat_mark && tag_slot == slot_t'(s)) begin
-            slot_failed_q[s] <= 1'b1;
-            slot_resp_q[s]   <= beat_resp;
-          end
-          if (iss_valid_q && iss_end && iss_slot_q == slot_t'(s)) begin
-            slot_issued_q[s] <= 1'b1;
-          end
-          if (end_valid_q && end_mark_q && end_slot_q == slot_t'(s)) begin
-            slot_fail_seen_q[s] <= 1'b1;
-          end
-          if (end_valid_q && end_keep_q && end_slot_q == slot_t'(s)) begin
-            slot_rows_q[s] <= slot_rows_q[s] + 1'b1;
-          end
+        end else if (end_valid_q && end_mark_q && end_slot_q == slot_t'(s)) begin
+          slot_fail_seen_q[s] <= 1'b1;
         end
-        slot_open_q[s] <= slot_open_q[s]
-            + OPEN_W'(issue_grant && iss_slot_q == slot_t'(s))
-            - OPEN_W'(end_valid_q && end_last_q && end_slot_q == slot_t'(s));
       end
     end
   end
@@ -415,19 +323,19 @@ module ptd_dma_rd_client
 
   // Reads are issued only into free output slots, so the RAM never stalls
   assign out_room = ({1'b0, out_count} + (STEP_W + 1)'(step_valid_q)) < (STEP_W + 1)'(OUT_DEPTH);
-  assign out_active = (used_q != '0);
-  assign row_ready = out_active && (rows_read_q != slot_rows_q[out_ptr_q]);
+  assign out_active = (used != '0);
+  assign row_ready = out_active && (rows_read_q != slot_rows[out_ptr_q]);
   assign out_shifted = (slot_shift[out_ptr_q] != '0);
   assign out_final = (beats_sent_q + 1'b1 == slot_out_beats[out_ptr_q]);
 
   assign buf_re = row_ready && out_room;
   assign send_row = buf_re && !((rows_read_q == '0) && out_shifted);
-  assign send_flush  = out_active && out_room && !row_ready && slot_flush[out_ptr_q]
-                    && (rows_read_q == slot_mem_beats[out_ptr_q]);
+  assign send_flush  = out_active && out_room && !row_ready && out_shifted && !slot_extra[out_ptr_q]
+                    && (rows_read_q == slot_out_beats[out_ptr_q]);
 
   // The error beat waits until every burst of the transfer has drained
   assign send_fail   = out_active && out_room && !row_ready && slot_fail_seen_q[out_ptr_q]
-                    && slot_issued_q[out_ptr_q] && (slot_open_q[out_ptr_q] == '0);
+                    && slot_issued[out_ptr_q] && slot_idle[out_ptr_q];
 
   assign emit = send_row || send_flush || send_fail;
   assign release_slot = send_fail || ((send_row || send_flush) && out_final);
@@ -453,7 +361,7 @@ module ptd_dma_rd_client
       step_last_q  <= release_slot;
       step_bytes_q <= send_fail ? '0 : out_final ? slot_tail[out_ptr_q] : FULL_BEAT;
       step_shift_q <= slot_shift[out_ptr_q];
-      step_resp_q  <= send_fail ? slot_resp_q[out_ptr_q] : RESP_OKAY;
+      step_resp_q  <= send_fail ? slot_resp[out_ptr_q] : RESP_OKAY;
       if (release_slot) begin
         out_ptr_q    <= out_ptr_q + 1'b1;
         rows_read_q  <= '0;
@@ -516,9 +424,6 @@ module ptd_dma_rd_client
   // Parameter checks
   // ===========================================================================
   // Pointers wrap by overflow
-  if (SLOTS < 2 || !is_pow2(SLOTS)) begin : g_slots_check
-    $error("SLOTS must be a power of two, at least 2");
-  end
   if (BUF_BEATS < 2 || !is_pow2(BUF_BEATS)) begin : g_buffer_check
     $error("BUF_BEATS must be a power of two, at least 2");
   end

@@ -101,20 +101,20 @@ bind ptd_jq_complete ptd_cov_cpl #(
 
 bind ptd_dma_rd_client ptd_cov_dma #(
     .WRITE    (1'b0),
-    .USED_BITS($bits(used_q))
+    .USED_BITS($bits(used))
 ) u_cov_dma (
     .clk  (clk),
     .rst_n(rst_n),
-    .used (used_q),
+    .used (used),
     .error(beat_valid && beat_mark)
 );
 
 bind ptd_dma_wr_client ptd_cov_dma #(
     .WRITE    (1'b1),
-    .USED_BITS($bits(used_q))
+    .USED_BITS($bits(used))
 ) u_cov_dma (
     .clk  (clk),
     .rst_n(rst_n),
-    .used (used_q),
-    .error(resp_valid && resp_code[1] && !slot_failed_q[resp_slot])
+    .used (used),
+    .error(resp_valid && resp_code[1] && !slot_failed[resp_slot])
 );

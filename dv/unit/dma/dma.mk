@@ -15,6 +15,7 @@ DMA_RTL := \
 	rtl/ptd_ram_1r1w.sv \
 	rtl/ptd_dma_fifo.sv \
 	rtl/ptd_dma_arb.sv \
+	rtl/ptd_dma_burst_gen.sv \
 	rtl/ptd_dma_rd_client.sv \
 	rtl/ptd_dma_rd.sv \
 	rtl/ptd_dma_wr_client.sv \

@@ -174,7 +174,7 @@ module ptd_dma_tb;
   for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd_cover
     always @(posedge clk) begin
       if (rst_n && u_dut.u_rd.g_client[c].u_client.send_fail
-          && u_dut.u_rd.g_client[c].u_client.used_q > 1) begin
+          && u_dut.u_rd.g_client[c].u_client.used > 1) begin
         rd_queued_fails++;
       end
     end
