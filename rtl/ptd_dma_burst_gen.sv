@@ -44,10 +44,10 @@ module ptd_dma_burst_gen
     output logic  [DMA_BURST_W-1:0] issue_beats,
     output logic                    issue_last,
     input  logic                    issue_grant,
-    output logic                    iss_valid,
-    output logic  [     SLOT_W-1:0] iss_slot,
-    output logic                    iss_failed,
-    output logic                    load,
+    output logic                    issue_active,
+    output logic  [     SLOT_W-1:0] issue_slot,
+    output logic                    issue_failed,
+    output logic                    issue_load,
 
     // Burst tags and their returns
     input  logic              tag_pop,
@@ -146,19 +146,20 @@ module ptd_dma_burst_gen
   // A failed transfer issues no further burst. A failing beat or response
   // holds the request for one cycle, because the failure reaches
   // slot_failed_q only in the next cycle.
-  assign iss_failed  = slot_failed_q[iss_slot_q];
-  assign iss_end     = (issue_grant && last_q) || issue_stop;
-  assign load        = (to_load_q != '0) && (!iss_valid_q || iss_end);
-  assign beats_rest  = beats_left_q - XFER_W'(burst_q);
-  assign burst_next  = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
+  assign issue_failed = slot_failed_q[iss_slot_q];
+  assign iss_end      = (issue_grant && last_q) || issue_stop;
+  assign issue_load   = (to_load_q != '0) && (!iss_valid_q || iss_end);
+  assign beats_rest   = beats_left_q - XFER_W'(burst_q);
+  assign burst_next   = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
 
-  assign issue_valid = iss_valid_q && !iss_failed && !fail_valid && issue_room;
-  assign issue_addr  = {next_beat_q, {BEAT_OFS_W{1'b0}}};
-  assign issue_len   = AXI_LEN_W'(burst_q - 1'b1);
-  assign issue_beats = burst_q;
-  assign issue_last  = last_q;
-  assign iss_valid   = iss_valid_q;
-  assign iss_slot    = iss_slot_q;
+  assign issue_valid  = iss_valid_q && !issue_failed && !fail_valid && issue_room;
+  assign issue_addr   = {next_beat_q, {BEAT_OFS_W{1'b0}}};
+  assign issue_len    = AXI_LEN_W'(burst_q - 1'b1);
+  assign issue_beats  = burst_q;
+  assign issue_last   = last_q;
+
+  assign issue_active = iss_valid_q;
+  assign issue_slot   = iss_slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,8 +168,8 @@ module ptd_dma_burst_gen
       load_ptr_q  <= '0;
       to_load_q   <= '0;
     end else begin
-      to_load_q <= to_load_q + USED_W'(accept) - USED_W'(load);
-      if (load) begin
+      to_load_q <= to_load_q + USED_W'(accept) - USED_W'(issue_load);
+      if (issue_load) begin
         iss_valid_q <= 1'b1;
         iss_slot_q  <= load_ptr_q;
         load_ptr_q  <= load_ptr_q + 1'b1;
@@ -180,7 +181,7 @@ module ptd_dma_burst_gen
 
   // The next burst length is ready in the cycle after a grant
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (issue_load) begin
       next_beat_q  <= slot_beat_addr[load_ptr_q];
       beats_left_q <= slot_mem_beats[load_ptr_q];
       burst_q      <= slot_first[load_ptr_q];

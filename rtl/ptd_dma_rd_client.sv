@@ -89,18 +89,17 @@ module ptd_dma_rd_client
   logic                   issue_room;
   logic                   issue_stop;
   logic  [   BURST_W-1:0] issue_beats;
-  logic                   iss_valid;
-  logic                   iss_failed;
+  logic                   issue_active;
+  logic                   issue_failed;
   slot_t                  tag_slot;
   logic                   tag_empty;
   logic                   beat_fail;
 
-  // Only the bound checker reads iss_slot and issue_last. The load strobe is
-  // used by the write client alone.
-  slot_t                  iss_slot;
-  logic                   issue_last;
+  // The write client alone needs these
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   load;
+  slot_t                  issue_slot;
+  logic                   issue_last;
+  logic                   issue_load;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic  [    FREE_W-1:0] free_q;
@@ -116,7 +115,7 @@ module ptd_dma_rd_client
   // A burst is requested only when the whole of it fits in the buffer
   assign beat_fail  = beat_valid && beat_resp[1];
   assign issue_room = (free_q >= FREE_W'(issue_beats));
-  assign issue_stop = iss_valid && iss_failed;
+  assign issue_stop = issue_active && issue_failed;
 
   ptd_dma_burst_gen #(
       .SLOTS     (SLOTS),
@@ -148,10 +147,10 @@ module ptd_dma_rd_client
       .issue_beats      (issue_beats),
       .issue_last       (issue_last),
       .issue_grant      (issue_grant),
-      .iss_valid        (iss_valid),
-      .iss_slot         (iss_slot),
-      .iss_failed       (iss_failed),
-      .load             (load),
+      .issue_active     (issue_active),
+      .issue_slot       (issue_slot),
+      .issue_failed     (issue_failed),
+      .issue_load       (issue_load),
       .tag_pop          (beat_valid && beat_last),
       .tag_slot         (tag_slot),
       .tag_empty        (tag_empty),

@@ -87,10 +87,10 @@ module ptd_dma_wr_client
 
   logic                         issue_room;
   logic        [   BURST_W-1:0] issue_beats;
-  logic                         iss_valid;
-  slot_t                        iss_slot;
-  logic                         iss_failed;
-  logic                         load;
+  logic                         issue_active;
+  slot_t                        issue_slot;
+  logic                         issue_failed;
+  logic                         issue_load;
   slot_t                        resp_slot;
   logic                         tag_empty;
   logic                         resp_fail;
@@ -139,10 +139,10 @@ module ptd_dma_wr_client
       .issue_beats      (issue_beats),
       .issue_last       (issue_last),
       .issue_grant      (issue_grant),
-      .iss_valid        (iss_valid),
-      .iss_slot         (iss_slot),
-      .iss_failed       (iss_failed),
-      .load             (load),
+      .issue_active     (issue_active),
+      .issue_slot       (issue_slot),
+      .issue_failed     (issue_failed),
+      .issue_load       (issue_load),
       .tag_pop          (resp_valid),
       .tag_slot         (resp_slot),
       .tag_empty        (tag_empty),
@@ -176,25 +176,25 @@ module ptd_dma_wr_client
 
   // Memory beat m is ready once client beat m is buffered, and the extra
   // final memory beat once the last client beat is.
-  assign iss_rows = slot_rows[iss_slot];
-  assign avail    = iss_rows + xfer_beats_t'(slot_extra[iss_slot]
-                 && (iss_rows == slot_in_beats[iss_slot]));
+  assign iss_rows = slot_rows[issue_slot];
+  assign avail    = iss_rows + xfer_beats_t'(slot_extra[issue_slot]
+                 && (iss_rows == slot_in_beats[issue_slot]));
 
   // A failed transfer issues no further burst. Its buffered rows sit between
   // its sent rows and those of the next transfer, and rows are freed in ring
   // order, so they are skipped only after its last response.
-  assign skip = iss_valid && iss_failed && slot_taken_q[iss_slot] && slot_idle[iss_slot];
+  assign skip = issue_active && issue_failed && slot_taken_q[issue_slot] && slot_idle[issue_slot];
   assign skip_rows = iss_rows - beats_sent_q;
 
   // A burst is requested only when all of its data is buffered
   assign issue_room = (avail >= beats_sent_q + XFER_W'(issue_beats));
   assign issue_first = (beats_sent_q == '0);
-  assign issue_shift = slot_shift[iss_slot];
-  assign issue_end_lane = slot_end_lane[iss_slot];
-  assign issue_extra = slot_extra[iss_slot];
+  assign issue_shift = slot_shift[issue_slot];
+  assign issue_end_lane = slot_end_lane[issue_slot];
+  assign issue_extra = slot_extra[issue_slot];
 
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (issue_load) begin
       beats_sent_q <= '0;
     end else if (issue_grant) begin
       beats_sent_q <= beats_sent_q + XFER_W'(issue_beats);

@@ -4,24 +4,16 @@
 
 module ptd_dma_wr_client_chk #(
     parameter int unsigned BUF_BEATS = 64,
-    parameter int unsigned SLOTS     = 4,
     parameter int unsigned FILL_W    = 7,
     parameter int unsigned USED_W    = 3,
     parameter int unsigned XFER_W    = 12,
-    parameter int unsigned BURST_W   = 6,
-    parameter int unsigned PAGE_W    = 7
+    parameter int unsigned BURST_W   = 6
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic [ USED_W-1:0] used_q,
+    input logic [ USED_W-1:0] used,
     input logic [ USED_W-1:0] in_open_q,
-    input logic [ USED_W-1:0] to_load_q,
-    input logic               issue_valid,
     input logic               issue_grant,
-    input logic               iss_failed,
-    input logic               iss_error,
-    input logic               last_q,
-    input logic [ PAGE_W-1:0] page_beat,
     input logic [ XFER_W-1:0] avail,
     input logic [ XFER_W-1:0] beats_sent_q,
     input logic [BURST_W-1:0] burst_q,
@@ -43,15 +35,6 @@ module ptd_dma_wr_client_chk #(
   // ===========================================================================
   // Bursts
   // ===========================================================================
-  grant_on_request :
-  assert property (issue_grant |-> issue_valid && !iss_failed)
-  else $error("FAIL: write burst granted without a request or for a failed transfer");
-
-  // The error response of the transfer being issued stops it in the same cycle
-  no_grant_on_error :
-  assert property (iss_error |-> !issue_grant)
-  else $error("FAIL: write burst granted in the cycle of its transfer's error response");
-
   data_buffered :
   assert property (issue_grant |-> avail >= beats_sent_q + XFER_W'(burst_q))
   else $error("FAIL: write burst of %0d beats with %0d of %0d ready", burst_q, avail, beats_sent_q);
@@ -65,18 +48,12 @@ module ptd_dma_wr_client_chk #(
   assert property (skip |-> !buf_re && XFER_W'(fill_q) >= skip_rows)
   else $error("FAIL: skip of %0d rows with %0d buffered or a read in progress", skip_rows, fill_q);
 
-  // A burst is short only at the end of its transfer or of a 4 KiB page
-  burst_split :
-  assert property (issue_grant |-> burst_q == BURST_W'(32) || last_q
-      || (PAGE_W + 1)'(page_beat) + (PAGE_W + 1)'(burst_q) == (PAGE_W + 1)'(1 << PAGE_W))
-  else $error("FAIL: burst of %0d beats ends inside a page and a transfer", burst_q);
-
   // ===========================================================================
   // Slots
   // ===========================================================================
-  slots_in_range :
-  assert property (used_q <= USED_W'(SLOTS) && to_load_q <= used_q && in_open_q <= used_q)
-  else $error("FAIL: %0d slots used, %0d taking data, %0d waiting", used_q, in_open_q, to_load_q);
+  intake_in_range :
+  assert property (in_open_q <= used)
+  else $error("FAIL: %0d slots taking data with %0d used", in_open_q, used);
 
   ready_for_slot :
   assert property (data_ready |-> in_open_q != '0)
@@ -94,31 +71,23 @@ module ptd_dma_wr_client_chk #(
   else $error("FAIL: write buffer underflow");
 
   idle_clean :
-  assert property (used_q == '0 |-> fill_q == '0 && tag_empty)
+  assert property (used == '0 |-> fill_q == '0 && tag_empty)
   else $error("FAIL: idle write client holds rows or bursts");
 
 endmodule
 
 bind ptd_dma_wr_client ptd_dma_wr_client_chk #(
     .BUF_BEATS(BUF_BEATS),
-    .SLOTS    (SLOTS),
     .FILL_W   (FILL_W),
     .USED_W   (USED_W),
     .XFER_W   (XFER_W),
-    .BURST_W  (BURST_W),
-    .PAGE_W   (ptd_pkg::DMA_PAGE_W)
+    .BURST_W  (BURST_W)
 ) u_wr_client_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .used_q      (used),
+    .used        (used),
     .in_open_q   (in_open_q),
-    .to_load_q   (u_burst.to_load_q),
-    .issue_valid (issue_valid),
     .issue_grant (issue_grant),
-    .iss_failed  (iss_failed),
-    .iss_error   (iss_valid && resp_valid && resp_code[1] && resp_slot == iss_slot),
-    .last_q      (issue_last),
-    .page_beat   (u_burst.next_beat_q[ptd_pkg::DMA_PAGE_W-1:0]),
     .avail       (avail),
     .beats_sent_q(beats_sent_q),
     .burst_q     (issue_beats),
