@@ -220,6 +220,12 @@ cycle, so the client can request again in the next cycle, and the next slot
 is loaded in the cycle of the last grant of a transfer. A burst is split only
 where the 32-beat limit or a 4 KiB boundary requires it.
 
+The transfer table, the issue side, the burst tag FIFO and the status of each
+slot (failure, response code, stored rows, issued flag and open bursts) are
+the same in read and write clients and are placed in ``ptd_dma_burst_gen``.
+Each client instantiates it and supplies the buffer room, the stop condition
+of a failed transfer and the events that count rows and close bursts.
+
 The arbiter is round robin over the requesting clients and grants one burst
 per cycle while fewer than 8 bursts are open in that direction and the
 two-entry AR or AW queue has room. A read burst is requested only when its
