@@ -199,6 +199,7 @@ module ptd_dma_burst_gen
   // ===========================================================================
   // Returns of one ID come back in order, so the oldest open burst owns each
   // beat or response.
+
   // Occupancy is bounded by the open-burst limit and checked on the FIFO
   /* verilator lint_off UNUSEDSIGNAL */
   logic [OPEN_W-1:0] tag_count;
