@@ -202,23 +202,23 @@ module ptd_csr
   // ===========================================================================
   // Register update
   // ===========================================================================
-  logic [AXIL_DATA_W-1:0] write_value;
-  logic [AXIL_DATA_W-1:0] write_ones;
-  logic [      RINGS-1:0] ring_config_write;
-  logic                   cpl_config_write;
-  logic                   cpl_cons_write;
-  ring_idx_t              cpl_mask;
-  logic                   cons_within;
+  logic      [AXIL_DATA_W-1:0] write_value;
+  logic      [AXIL_DATA_W-1:0] write_ones;
+  logic      [      RINGS-1:0] ring_config_write;
+  logic                        cpl_config_write;
+  logic                        cpl_cons_write;
+  ring_idx_t                   cpl_mask;
+  logic                        cons_within;
 
   // CPL_CONS never moves past CPL_PROD, because records beyond it can still
   // be rewritten after a failed record write
-  assign cpl_mask    = ~(RING_IDX_W'('1) << cpl_size);
+  assign cpl_mask = ~(RING_IDX_W'('1) << cpl_size);
   assign cons_within = ((write_value[RING_IDX_W-1:0] - cpl_cons) & cpl_mask) <=
       ((regs.cpl_prod - cpl_cons) & cpl_mask);
 
   assign lookup_offset[1] = write_offset;
-  assign write_value      = merge(read_value[1], write_data, write_strb);
-  assign write_ones       = merge('0, write_data, write_strb);
+  assign write_value = merge(read_value[1], write_data, write_strb);
+  assign write_ones = merge('0, write_data, write_strb);
 
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin

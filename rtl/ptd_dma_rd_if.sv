@@ -12,30 +12,57 @@ interface ptd_dma_rd_if;
   import ptd_pkg::*;
 
   // request
-  logic     req_valid;
-  logic     req_ready;
-  addr_t    req_addr;
-  dma_len_t req_len;
+  logic                    req_valid;
+  logic                    req_ready;
+  addr_t                   req_addr;
+  dma_len_t                req_len;
 
   // data
-  logic                  data_valid;
-  logic                  data_ready;
-  beat_t                 data;
-  logic [BEAT_OFS_W:0]   data_bytes;
-  logic                  data_last;
-  logic                  data_err;
-  logic [1:0]            data_resp;
+  logic                    data_valid;
+  logic                    data_ready;
+  beat_t                   data;
+  logic     [BEAT_OFS_W:0] data_bytes;
+  logic                    data_last;
+  logic                    data_err;
+  logic     [         1:0] data_resp;
 
   modport client(
-      output req_valid, output req_addr, output req_len, input req_ready,
-      input data_valid, input data, input data_bytes, input data_last,
-      input data_err, input data_resp, output data_ready);
+      output req_valid,
+      output req_addr,
+      output req_len,
+      input req_ready,
+      input data_valid,
+      input data,
+      input data_bytes,
+      input data_last,
+      input data_err,
+      input data_resp,
+      output data_ready
+  );
   modport dma(
-      input req_valid, input req_addr, input req_len, output req_ready,
-      output data_valid, output data, output data_bytes, output data_last,
-      output data_err, output data_resp, input data_ready);
+      input req_valid,
+      input req_addr,
+      input req_len,
+      output req_ready,
+      output data_valid,
+      output data,
+      output data_bytes,
+      output data_last,
+      output data_err,
+      output data_resp,
+      input data_ready
+  );
   modport mon(
-      input req_valid, input req_addr, input req_len, input req_ready,
-      input data_valid, input data, input data_bytes, input data_last,
-      input data_err, input data_resp, input data_ready);
+      input req_valid,
+      input req_addr,
+      input req_len,
+      input req_ready,
+      input data_valid,
+      input data,
+      input data_bytes,
+      input data_last,
+      input data_err,
+      input data_resp,
+      input data_ready
+  );
 endinterface

@@ -7,19 +7,11 @@
 interface ptd_ext_rd_if;
   import ptd_pkg::*;
 
-  logic                             valid;
-  logic                             ready;
-  logic [LANES-1:0][K_W-1:0]        addr;
-  ext_entry_t [LANES-1:0]           entry;
+  logic                            valid;
+  logic                            ready;
+  logic       [LANES-1:0][K_W-1:0] addr;
+  ext_entry_t [LANES-1:0]          entry;
 
-  modport src(
-      output valid,
-      output addr,
-      output entry,
-      input ready);
-  modport dst(
-      input valid,
-      input addr,
-      input entry,
-      output ready);
+  modport src(output valid, output addr, output entry, input ready);
+  modport dst(input valid, input addr, input entry, output ready);
 endinterface

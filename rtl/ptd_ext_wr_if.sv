@@ -7,25 +7,13 @@
 interface ptd_ext_wr_if;
   import ptd_pkg::*;
 
-  logic [LANES-1:0]                 valid;
-  logic                             ready;
-  logic [LANES-1:0][K_W-1:0]        addr;
-  ext_entry_t [LANES-1:0]           entry;
-  logic [LANES-1:0][SOFT_W-1:0]     soft_llr;
-  logic                             idle;
+  logic       [LANES-1:0]             valid;
+  logic                               ready;
+  logic       [LANES-1:0][   K_W-1:0] addr;
+  ext_entry_t [LANES-1:0]             entry;
+  logic       [LANES-1:0][SOFT_W-1:0] soft_llr;
+  logic                               idle;
 
-  modport src(
-      output valid,
-      output addr,
-      output entry,
-      output soft_llr,
-      input ready,
-      input idle);
-  modport dst(
-      input valid,
-      input addr,
-      input entry,
-      input soft_llr,
-      output ready,
-      output idle);
+  modport src(output valid, output addr, output entry, output soft_llr, input ready, input idle);
+  modport dst(input valid, input addr, input entry, input soft_llr, output ready, output idle);
 endinterface

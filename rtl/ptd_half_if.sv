@@ -23,13 +23,15 @@ interface ptd_half_if;
       output half_index,
       output constituent,
       output hd_set,
-      input agu_ready);
+      input agu_ready
+  );
   modport unit(
       input job_switch,
       input half_start,
       input half_index,
       input constituent,
-      input hd_set);
+      input hd_set
+  );
   modport agu(
       input job_switch,
       input job_drop,
@@ -37,5 +39,6 @@ interface ptd_half_if;
       input half_index,
       input constituent,
       input hd_set,
-      output agu_ready);
+      output agu_ready
+  );
 endinterface

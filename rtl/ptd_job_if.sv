@@ -9,16 +9,7 @@ interface ptd_job_if;
   logic ready;
   job_t job;
 
-  modport src(
-      output valid,
-      output job,
-      input ready);
-  modport dst(
-      input valid,
-      input job,
-      output ready);
-  modport mon(
-      input valid,
-      input job,
-      input ready);
+  modport src(output valid, output job, input ready);
+  modport dst(input valid, input job, output ready);
+  modport mon(input valid, input job, input ready);
 endinterface

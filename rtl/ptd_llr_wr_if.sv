@@ -9,27 +9,27 @@ interface ptd_llr_wr_if;
   import ptd_pkg::*;
 
   // row write
-  logic                   we;
-  logic                   half;
-  logic [CH_BANK_W-1:0]   bank;
-  logic [CH_ROW_W-1:0]    row;
-  logic [CH_DATA_W-1:0]   data;
-  logic                   copy;
+  logic                               we;
+  logic                               half;
+  logic [CH_BANK_W-1:0]               bank;
+  logic [ CH_ROW_W-1:0]               row;
+  logic [CH_DATA_W-1:0]               data;
+  logic                               copy;
 
   // row read-back for repetition and HARQ write-back
-  logic                   re;
-  logic                   rhalf;
-  logic [CH_BANK_W-1:0]   rbank;
-  logic [CH_ROW_W-1:0]    rrow;
-  logic [CH_DATA_W-1:0]   rdata;
+  logic                               re;
+  logic                               rhalf;
+  logic [CH_BANK_W-1:0]               rbank;
+  logic [ CH_ROW_W-1:0]               rrow;
+  logic [CH_DATA_W-1:0]               rdata;
 
   // tail LLRs in circular-buffer order, registers
-  logic                             tail_we;
+  logic                               tail_we;
   logic [TAIL_LLRS-1:0][LLR_IN_W-1:0] tail;
 
   // half ownership
-  logic [1:0] free;
-  logic       loaded;
+  logic [          1:0]               free;
+  logic                               loaded;
 
   modport load(
       output we,
@@ -46,7 +46,8 @@ interface ptd_llr_wr_if;
       output tail_we,
       output tail,
       input free,
-      output loaded);
+      output loaded
+  );
   modport store(
       input we,
       input half,
@@ -62,5 +63,6 @@ interface ptd_llr_wr_if;
       input tail_we,
       input tail,
       output free,
-      input loaded);
+      input loaded
+  );
 endinterface

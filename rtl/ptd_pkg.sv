@@ -7,6 +7,7 @@ package ptd_pkg;
   // ===========================================================================
   // Bus geometry
   // ===========================================================================
+  // verilog_format: off
   localparam int unsigned ADDR_W        = 48;
   localparam int unsigned AXI_DATA_W    = 256;
   localparam int unsigned AXI_STRB_W    = AXI_DATA_W / 8;
@@ -28,6 +29,7 @@ package ptd_pkg;
   localparam int unsigned DMA_XFER_W  = DMA_LEN_W - BEAT_OFS_W + 1;
   localparam int unsigned DMA_BURST_W = $clog2(AXI_MAX_BEATS + 1);
   localparam int unsigned DMA_PAGE_W  = $clog2(4096 / BEAT_BYTES);
+  // verilog_format: on
 
   // Bursts are split only at 32 beats and at 4 KiB boundaries
   function automatic logic [DMA_BURST_W-1:0] dma_burst_length(
@@ -43,14 +45,17 @@ package ptd_pkg;
   endfunction
 
   // AXI response codes
+  // verilog_format: off
   localparam logic [1:0] RESP_OKAY   = 2'b00;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
+  // verilog_format: on
 
   // ===========================================================================
   // Code geometry
   // ===========================================================================
+  // verilog_format: off
   localparam int unsigned K_MIN      = 40;
   localparam int unsigned K_MAX      = 6144;
   localparam int unsigned K_W        = 13;
@@ -69,6 +74,7 @@ package ptd_pkg;
   localparam int unsigned SCALE_W    = 5;
   localparam int unsigned SCALE_MAX  = 16;
   localparam int unsigned FLIPS_W    = 13;
+  // verilog_format: on
 
   typedef logic [K_W-1:0] k_t;
   typedef logic [NCB_W-1:0] ncb_t;
@@ -76,6 +82,7 @@ package ptd_pkg;
   // ===========================================================================
   // Decoder geometry
   // ===========================================================================
+  // verilog_format: off
   localparam int unsigned ENGINES       = 8;
   localparam int unsigned ENGINE_W      = $clog2(ENGINES);
   localparam int unsigned LANES         = 2 * ENGINES;
@@ -99,6 +106,7 @@ package ptd_pkg;
   localparam int signed LLR_CH_SAT = 31;
   localparam int signed EXT_SAT    = 63;
   localparam int signed START_LOW  = -256;
+  // verilog_format: on
 
   typedef logic signed [LLR_IN_W-1:0] llr_in_t;
   typedef logic signed [LLR_CH_W-1:0] llr_ch_t;
@@ -112,10 +120,11 @@ package ptd_pkg;
     logic    hd;
   } ext_entry_t;
 
-  localparam int unsigned EXT_ENTRY_W = $bits(ext_entry_t);
-  localparam int unsigned EXT_ROWS    = 384;
-  localparam int unsigned EXT_ROW_W   = $clog2(EXT_ROWS);
-  localparam int unsigned EXT_BANKS   = 8;
+  // verilog_format: off
+  localparam int unsigned EXT_ENTRY_W  = $bits(ext_entry_t);
+  localparam int unsigned EXT_ROWS     = 384;
+  localparam int unsigned EXT_ROW_W    = $clog2(EXT_ROWS);
+  localparam int unsigned EXT_BANKS    = 8;
   localparam int unsigned EXT_SUBBANKS = 2 * EXT_BANKS;
 
   // Channel LLR store
@@ -127,6 +136,7 @@ package ptd_pkg;
   localparam int unsigned CH_ROW_W        = $clog2(CH_ROWS);
   localparam int unsigned CH_STEPS_ROW    = 32;
   localparam int unsigned CH_DATA_W       = CH_STEPS_ROW * LLR_IN_W;
+  // verilog_format: on
 
   typedef enum logic [1:0] {
     FIELD_SYS = 2'd0,
@@ -137,6 +147,7 @@ package ptd_pkg;
   // ===========================================================================
   // Rings and registers
   // ===========================================================================
+  // verilog_format: off
   localparam int unsigned RING_IDX_W       = 16;
   localparam int unsigned RING_LOG2_MIN    = 1;
   localparam int unsigned RING_LOG2_MAX    = 15;
@@ -195,10 +206,10 @@ package ptd_pkg;
   localparam int unsigned STATUS_ENC_IDLE   = 2;
 
   // Capability fields
-  localparam int unsigned CAP_ENCODER  = 0;
-  localparam int unsigned CAP_HARQ     = 1;
-  localparam int unsigned CAP_TABLE    = 2;
-  localparam int unsigned CAP_SOFT_OUT = 3;
+  localparam int unsigned CAP_ENCODER     = 0;
+  localparam int unsigned CAP_HARQ        = 1;
+  localparam int unsigned CAP_TABLE       = 2;
+  localparam int unsigned CAP_SOFT_OUT    = 3;
   localparam int unsigned CAP_ENGINES_LSB = 8;
   localparam int unsigned CAP_ADDR_W_LSB  = 16;
 
@@ -240,10 +251,10 @@ package ptd_pkg;
   localparam int unsigned C0_ILV_BIT    = 31;
 
   // CTRL1 fields
-  localparam int unsigned C1_POLY_FB_LSB = 0;
-  localparam int unsigned C1_POLY_FF_LSB = 4;
-  localparam int unsigned C1_HARQ_LSB    = 8;
-  localparam int unsigned C1_SOFT_BIT    = 12;
+  localparam int unsigned C1_POLY_FB_LSB   = 0;
+  localparam int unsigned C1_POLY_FF_LSB   = 4;
+  localparam int unsigned C1_HARQ_LSB      = 8;
+  localparam int unsigned C1_SOFT_BIT      = 12;
   localparam int unsigned C1_IN_SHIFT_LSB  = 16;
   localparam int unsigned C1_DEC_SHIFT_LSB = 20;
 
@@ -256,11 +267,12 @@ package ptd_pkg;
   localparam int unsigned RATE_K0_LSB = 16;
 
   // ITER fields
-  localparam int unsigned ITER_PERIOD_LSB = 0;
-  localparam int unsigned ITER_LIMIT_LSB  = 8;
-  localparam int unsigned ITER_MIN_LSB    = 16;
-  localparam int unsigned ITER_STAB_BIT   = 23;
+  localparam int unsigned ITER_PERIOD_LSB  = 0;
+  localparam int unsigned ITER_LIMIT_LSB   = 8;
+  localparam int unsigned ITER_MIN_LSB     = 16;
+  localparam int unsigned ITER_STAB_BIT    = 23;
   localparam int unsigned ITER_CRC_LEN_LSB = 24;
+  // verilog_format: on
 
   typedef enum logic [3:0] {
     OP_DECODE = 4'd1,
@@ -281,6 +293,7 @@ package ptd_pkg;
   // ===========================================================================
   // Completion record layout
   // ===========================================================================
+  // verilog_format: off
   localparam int unsigned CPL_TAG    = 'h00;
   localparam int unsigned CPL_STATUS = 'h04;
   localparam int unsigned CPL_INDEX  = 'h08;
@@ -298,6 +311,7 @@ package ptd_pkg;
   localparam int unsigned CPL_STOP_LSB     = 12;
   localparam int unsigned CPL_FLIPS_LSB    = 16;
   localparam int unsigned CPL_PHASE_BIT    = 31;
+  // verilog_format: on
 
   typedef enum logic [7:0] {
     ST_OK          = 8'd0,
@@ -334,15 +348,15 @@ package ptd_pkg;
 
   // DMA transfer that failed (DMA_ERR and FETCH_ERR)
   typedef enum logic [3:0] {
-    XFER_DESC      = 4'd0,
-    XFER_INPUT     = 4'd1,
-    XFER_HARQ_RD   = 4'd2,
-    XFER_TABLE     = 4'd3,
-    XFER_ENC_IN    = 4'd4,
-    XFER_HARQ_WR   = 4'd8,
-    XFER_HARD      = 4'd9,
-    XFER_SOFT      = 4'd10,
-    XFER_ENC_OUT   = 4'd11
+    XFER_DESC    = 4'd0,
+    XFER_INPUT   = 4'd1,
+    XFER_HARQ_RD = 4'd2,
+    XFER_TABLE   = 4'd3,
+    XFER_ENC_IN  = 4'd4,
+    XFER_HARQ_WR = 4'd8,
+    XFER_HARD    = 4'd9,
+    XFER_SOFT    = 4'd10,
+    XFER_ENC_OUT = 4'd11
   } xfer_e;
 
   // PENDING marks a token whose write-back still runs behind its decode. It
@@ -363,6 +377,7 @@ package ptd_pkg;
   // ===========================================================================
   // DMA clients (the index is also the AXI ID)
   // ===========================================================================
+  // verilog_format: off
   localparam int unsigned RD_CLIENTS = 5;
   localparam int unsigned WR_CLIENTS = 5;
 
@@ -377,6 +392,7 @@ package ptd_pkg;
   localparam int unsigned WR_SOFT    = 2;
   localparam int unsigned WR_CPL     = 3;
   localparam int unsigned WR_ENC_OUT = 4;
+  // verilog_format: on
 
   // Read receive buffers in beats, sized for a 200-cycle memory: input LLRs
   // and HARQ read each keep eight bursts in flight, descriptors four, table
@@ -418,50 +434,50 @@ package ptd_pkg;
 
   typedef struct packed {
     // identity
-    ring_e                          ring;
-    ring_idx_t                      ring_index;
-    logic [31:0]                    tag;
-    op_e                            op;
+    ring_e                            ring;
+    ring_idx_t                        ring_index;
+    logic [31:0]                      tag;
+    op_e                              op;
     // code
-    k_t                             k;
-    logic [WIN_COUNT_W-1:0]         windows;
-    logic [1:0]                     memory;
-    logic [POLY_W-1:0]              poly_fb;
-    logic [POLY_W-1:0]              poly_ff;
-    ilv_mode_e                      ilv_mode;
-    k_t                             f1;
-    k_t                             f2;
+    k_t                               k;
+    logic [WIN_COUNT_W-1:0]           windows;
+    logic [1:0]                       memory;
+    logic [POLY_W-1:0]                poly_fb;
+    logic [POLY_W-1:0]                poly_ff;
+    ilv_mode_e                        ilv_mode;
+    k_t                               f1;
+    k_t                               f2;
     // rate matching
-    logic [E_W-1:0]                 e;
-    ncb_t                           k0;
-    logic [MASK_W-1:0]              punct_mask;
-    logic [PERIOD_W-1:0]            punct_period;
-    logic signed [2:0]              in_shift;
-    logic [1:0]                     dec_shift;
-    harq_mode_e                     harq_mode;
-    logic                           soft_out;
+    logic [E_W-1:0]                   e;
+    ncb_t                             k0;
+    logic [MASK_W-1:0]                punct_mask;
+    logic [PERIOD_W-1:0]              punct_period;
+    logic signed [2:0]                in_shift;
+    logic [1:0]                       dec_shift;
+    harq_mode_e                       harq_mode;
+    logic                             soft_out;
     // iteration control
-    logic [HALF_W-1:0]              half_limit;
-    logic [HALF_W-1:0]              min_half;
-    logic                           stab_en;
-    logic [CRC_LEN_W-1:0]           crc_len;
-    logic [CRC_W-1:0]               crc_poly;
+    logic [HALF_W-1:0]                half_limit;
+    logic [HALF_W-1:0]                min_half;
+    logic                             stab_en;
+    logic [CRC_LEN_W-1:0]             crc_len;
+    logic [CRC_W-1:0]                 crc_poly;
     logic [HALF_MAX-1:0][SCALE_W-1:0] scale;
     // buffers
-    addr_t                          in_addr;
-    addr_t                          harq_addr;
-    addr_t                          table_addr;
-    addr_t                          out_addr;
-    addr_t                          soft_addr;
+    addr_t                            in_addr;
+    addr_t                            harq_addr;
+    addr_t                            table_addr;
+    addr_t                            out_addr;
+    addr_t                            soft_addr;
     // outcome
-    status_e                        status;
-    logic [7:0]                     err_field;
-    harq_state_e                    harq_state;
-    job_stats_t                     stats;
+    status_e                          status;
+    logic [7:0]                       err_field;
+    harq_state_e                      harq_state;
+    job_stats_t                       stats;
     // resources
-    logic                           setup_held;
-    logic                           ch_half;
-    logic                           hd_set;
+    logic                             setup_held;
+    logic                             ch_half;
+    logic                             hd_set;
   } job_t;
 
   localparam int unsigned JOB_W = $bits(job_t);
@@ -480,9 +496,9 @@ package ptd_pkg;
   endfunction
 
   // Channel-store bank and row of field f, window w, sub-window n (n < 8/M*24)
-  function automatic logic [CH_BANK_W-1:0] ch_bank_of(
-      input logic [ENGINE_W-1:0] window, input logic [WIN_COUNT_W-1:0] windows,
-      input logic [7:0] subwin);
+  function automatic logic [CH_BANK_W-1:0] ch_bank_of(input logic [ENGINE_W-1:0] window,
+                                                      input logic [WIN_COUNT_W-1:0] windows,
+                                                      input logic [7:0] subwin);
     logic [CH_BANK_W-1:0] group;
     logic [CH_BANK_W-1:0] chunk;
     unique case (windows)
@@ -502,7 +518,8 @@ package ptd_pkg;
   endfunction
 
   // Row of field f for sub-window n inside its bank
-  function automatic logic [CH_ROW_W-1:0] ch_row_of(input ch_field_e field, input logic [7:0] subwin);
+  function automatic logic [CH_ROW_W-1:0] ch_row_of(input ch_field_e field,
+                                                    input logic [7:0] subwin);
     logic [7:0] offset;
     offset = (subwin >= 8'd168) ? 8'd168 :
              (subwin >= 8'd144) ? 8'd144 :

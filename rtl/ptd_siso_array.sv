@@ -357,8 +357,7 @@ module ptd_siso_array
   // The tail metrics are not waited for. They are ready seven cycles after
   // the switch, and the last window asks for them only once the forward unit
   // has passed its last sub-window, which the array checker asserts.
-  assign ctl.ready = ((state == ARRAY_IDLE) || ctl.done) && !half.job_switch &&
-                     (engine_busy == '0);
+  assign ctl.ready = ((state == ARRAY_IDLE) || ctl.done) && !half.job_switch && (engine_busy == '0);
 
   // ===========================================================================
   // Channel rows

@@ -7,13 +7,13 @@
 interface ptd_soft_rd_if;
   import ptd_pkg::*;
 
-  logic          start;
-  logic          set;
-  logic          busy;
-  logic          valid;
-  logic          ready;
-  beat_t         data;
-  logic          last;
+  logic  start;
+  logic  set;
+  logic  busy;
+  logic  valid;
+  logic  ready;
+  beat_t data;
+  logic  last;
 
   modport reader(
       output start,
@@ -22,7 +22,8 @@ interface ptd_soft_rd_if;
       input valid,
       input data,
       input last,
-      output ready);
+      output ready
+  );
   modport store(
       input start,
       input set,
@@ -30,5 +31,6 @@ interface ptd_soft_rd_if;
       output valid,
       output data,
       output last,
-      input ready);
+      input ready
+  );
 endinterface

@@ -23,15 +23,15 @@ module ptd_ram_sp_asap7 #(
   localparam int unsigned MACRO_D = (WIDTH > 64) ? ((DEPTH > 64) ? 256 : 64) :
                                     (DEPTH > 256) ? 2048 : (DEPTH > 128) ? 256 : 128;
   localparam int unsigned MACRO_A = $clog2(MACRO_D);
-  localparam int unsigned COLS    = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int unsigned ROWS    = (DEPTH + MACRO_D - 1) / MACRO_D;
-  localparam int unsigned ROW_W   = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  logic [ROWS-1:0][COLS*MACRO_W-1:0] row_data;
-  logic [COLS*MACRO_W-1:0]           wdata_wide;
-  logic [MACRO_A-1:0]                macro_addr;
-  logic [ROW_W-1:0]                  row_sel;
-  logic [ROW_W-1:0]                  row_sel_q;
+  logic [        ROWS-1:0][COLS*MACRO_W-1:0] row_data;
+  logic [COLS*MACRO_W-1:0]                   wdata_wide;
+  logic [     MACRO_A-1:0]                   macro_addr;
+  logic [       ROW_W-1:0]                   row_sel;
+  logic [       ROW_W-1:0]                   row_sel_q;
 
   assign wdata_wide = (COLS * MACRO_W)'(wdata);
   assign macro_addr = MACRO_A'(addr);

@@ -113,10 +113,12 @@ module ptd_agu_chk
   else $error("FAIL: table request changed before it was taken");
 
   // A switch or a new half-iteration drops leftover beats of an abandoned one
+  // verilog_format: off
   a_addr_hold :
   assert property (addr_valid && !addr_ready |=> job_switch || half_start ||
                    (addr_valid && $stable(addr_addr) && $stable(addr_last)))
   else $error("FAIL: address beat changed before it was taken");
+  // verilog_format: on
 
   // ===========================================================================
   // Tokens and hand-over
