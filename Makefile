@@ -7,6 +7,7 @@ PYTHON    ?= python3
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+FORMATTER ?= verible-verilog-format
 JOBS      ?= $(shell nproc)
 COVERAGE  ?= 0
 
@@ -26,7 +27,7 @@ VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
               --x-initial unique --x-assign unique -CFLAGS -O1
 VSIM_RUN   := +verilator+rand+reset+2
 
-.PHONY: all ci lint lint-default lint-minimal test elab elab-default elab-minimal \
+.PHONY: all ci lint format-check lint-default lint-minimal test elab elab-default elab-minimal \
         test-ram test-regs accuracy synth pnr clean
 
 all: ci
@@ -43,7 +44,13 @@ mutants: | $(if $(filter ci,$(MAKECMDGOALS)),test)
 # =============================================================================
 # Lint
 # =============================================================================
-lint: lint-default lint-minimal tb-lint
+lint: format-check lint-default lint-minimal tb-lint
+
+FORMAT_FLAGS := rtl/lint/verible_format.flags
+FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/chk/*.sv rtl/asap7/*.sv))
+
+format-check:
+	@FORMATTER=$(FORMATTER) scripts/format_check.sh $(FORMAT_FLAGS) $(FORMAT_FILES)
 
 lint-default:
 	$(VERILATOR_LINT) -f $(DEFAULT_F) -f $(CHECK_F)

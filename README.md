@@ -50,7 +50,7 @@ the one known failure.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build, on the build with the four options left out and on the testbench. Waivers are in `rtl/lint/ptd_lint.vlt` and `dv/tb/ptd_tb_lint.vlt`, each with its reason. |
+| `make lint` | Verilator `-Wall` and slang on the default build, on the build with the four options left out and on the testbench. Waivers are in `rtl/lint/ptd_lint.vlt` and `dv/tb/ptd_tb_lint.vlt`, each with its reason. The RTL must also match Verible's formatting with `rtl/lint/verible_format.flags` (`make format-check`). |
 | `make test` | Unit tests and top-level tests in parallel, including frames 0 to 23 of the sampled frames. A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
 | `make coverage` | The line, branch and cover-point report of the coverage runs against `doc/test_plan.rst`. It fails on missing run data, an unparsed line, a point not hit or a figure under 90 %. |
@@ -66,9 +66,9 @@ The targets below run outside `make ci`.
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top` with the per-unit breakdown (`make -C syn units`), and layout of each unit through its flat-port wrapper in `syn/`, with `scripts/pnr_report.py` reading the reports. Flops are mapped by `syn/dff_map.v`, which gives each synchronous reset its own gate at the flop, so that the netlist leaves reset with known state in a simulation from X. |
 | `make test-netlist` | The synthesized `ptd_top` on the K = 40 one-window decode (Verilator) and from X through reset (Icarus). For Verilator the cell instances are replaced by their Liberty functions, which `make test-gl-cells` checks cell by cell against the vendor models and `make test-gl-inline` checks by equivalence on netlist modules. |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
-Icarus Verilog, the OpenROAD flow, Python 3 with NumPy, and ccache where
-installed.
+Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
+and eqy, Icarus Verilog, the OpenROAD flow, Python 3 with NumPy, and ccache
+where installed.
 
 ## Features
 
