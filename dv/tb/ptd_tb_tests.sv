@@ -2138,6 +2138,643 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // Write order on the port
+  // ===========================================================================
+  typedef struct packed {
+    logic [3:0]  id;
+    logic [63:0] addr;
+    logic [8:0]  beats;
+    logic [63:0] requested;
+    logic [63:0] answered;
+    logic [1:0]  resp;
+  } write_burst_t;
+
+  typedef struct packed {
+    logic [3:0]  id;
+    logic [63:0] addr;
+    logic [63:0] requested;
+  } read_burst_t;
+
+  write_burst_t    write_log  [$];
+  read_burst_t     read_log   [$];
+  int unsigned     write_open [AXI_IDS][$];
+  bit              log_port;
+  longint unsigned port_cycle;
+  bit              aw_waiting;
+  bit              ar_waiting;
+  longint unsigned aw_since;
+  longint unsigned ar_since;
+
+  // A burst counts from the first cycle of its valid. Responses are taken
+  // before requests, so a response and a request of one cycle share a cycle.
+  initial begin
+    int unsigned entry;
+    log_port   = 1'b0;
+    port_cycle = 0;
+    aw_waiting = 1'b0;
+    ar_waiting = 1'b0;
+    forever begin
+      @(posedge clk);
+      port_cycle++;
+      if (!log_port) continue;
+
+      if (u_mem.bvalid && u_mem.bready) begin
+        if (write_open[u_mem.bid].size() == 0) fail("write response without a logged burst");
+        entry = write_open[u_mem.bid].pop_front();
+        write_log[entry].answered = port_cycle;
+        write_log[entry].resp = u_mem.bresp;
+      end
+
+      if (u_mem.awvalid && !aw_waiting) aw_since = port_cycle;
+      aw_waiting = u_mem.awvalid && !u_mem.awready;
+      if (u_mem.awvalid && u_mem.awready) begin
+        write_open[u_mem.awid].push_back(write_log.size());
+        write_log.push_back('{u_mem.awid, 64'(u_mem.awaddr), 9'(u_mem.awlen) + 9'd1, aw_since,
+                              64'd0, RESP_OKAY});
+      end
+
+      if (u_mem.arvalid && !ar_waiting) ar_since = port_cycle;
+      ar_waiting = u_mem.arvalid && !u_mem.arready;
+      if (u_mem.arvalid && u_mem.arready) begin
+        read_log.push_back('{u_mem.arid, 64'(u_mem.araddr), ar_since});
+      end
+    end
+  end
+
+  // Write buffers of a job
+  localparam int unsigned BUF_HARQ = 0;
+  localparam int unsigned BUF_OUT = 1;
+  localparam int unsigned BUF_SOFT = 2;
+  localparam int unsigned BUFFERS = 3;
+
+  typedef struct packed {
+    logic [31:0]              tag;
+    logic                     encode;
+    logic [BUFFERS-1:0][63:0] start;
+    logic [BUFFERS-1:0][31:0] bytes;
+  } job_writes_t;
+
+  job_writes_t watched[$];
+
+  function automatic int unsigned watch_job(input desc_t d);
+    job_writes_t job = '0;
+    job.tag    = d.tag;
+    job.encode = d.op == 4'(OP_ENCODE);
+    job.start[BUF_OUT] = d.out_addr;
+    if (job.encode) begin
+      job.bytes[BUF_OUT] = 32'((int'(d.e) + 7) / 8);
+    end else begin
+      job.bytes[BUF_OUT] = 32'(int'(d.k) / 8);
+      if (d.harq_mode != 0) begin
+        job.start[BUF_HARQ] = d.harq_addr;
+        job.bytes[BUF_HARQ] = 32'(ncb_of(d));
+      end
+      if (d.soft_out) begin
+        job.start[BUF_SOFT] = d.soft_addr;
+        job.bytes[BUF_SOFT] = 32'(d.k);
+      end
+    end
+    watched.push_back(job);
+    return watched.size() - 1;
+  endfunction
+
+  function automatic int unsigned buffer_id(input job_writes_t job, input int unsigned buffer);
+    if (buffer == BUF_HARQ) return WID_HARQ;
+    if (buffer == BUF_SOFT) return WID_SOFT;
+    return job.encode ? WID_ENC : WID_HARD;
+  endfunction
+
+  function automatic bit burst_hits(input write_burst_t burst, input job_writes_t job,
+                                    input int unsigned buffer);
+    longint unsigned first = burst.addr & ~longint'(BEAT_BYTES - 1);
+    longint unsigned stop = first + longint'(burst.beats) * BEAT_BYTES;
+    if (job.bytes[buffer] == 0 || int'(burst.id) != buffer_id(job, buffer)) return 1'b0;
+    return first < job.start[buffer] + longint'(job.bytes[buffer]) && job.start[buffer] < stop;
+  endfunction
+
+  function automatic string buffer_name(input int unsigned buffer);
+    if (buffer == BUF_HARQ) return "HARQ write-back";
+    if (buffer == BUF_SOFT) return "soft output";
+    return "output";
+  endfunction
+
+  // The job of a watched tag, or -1
+  function automatic int watched_job(input logic [31:0] tag);
+    foreach (watched[j]) if (watched[j].tag == tag) return j;
+    return -1;
+  endfunction
+
+  // The cycle in which the record write that carries a slot was requested
+  function automatic longint unsigned record_request(input int unsigned slot);
+    longint unsigned addr = u_drv.record_address(slot);
+    foreach (write_log[n]) begin
+      if (write_log[n].id == 4'(WID_CPL) && write_log[n].addr <= addr &&
+          addr < write_log[n].addr + longint'(write_log[n].beats) * CPL_BYTES) begin
+        return write_log[n].requested;
+      end
+    end
+    fail($sformatf("no record write carried slot %0d", slot));
+    return 0;
+  endfunction
+
+  // Every record write is requested after the write responses of all data
+  // writes of its jobs, and every output write of a HARQ job after the last
+  // write response of its write-back. A job that completed OK has written
+  // each of its buffers. The records of the run must not wrap the ring.
+  function automatic void check_write_order(input int unsigned records);
+    record_t         record;
+    int              job;
+    longint unsigned requested;
+    longint unsigned written_back;
+    int unsigned     bursts       [BUFFERS];
+    longint unsigned closest = '1;
+    longint unsigned record_gap = '1;
+    int unsigned     checked = 0;
+
+    if (records >= u_drv.cpl_size()) fail("write order check on a wrapped completion ring");
+    for (int unsigned slot = 0; slot < records; slot++) begin
+      record = u_mem.mem.read_record(u_drv.record_address(slot));
+      job = watched_job(record[8*'h00+:32]);
+      if (job < 0) continue;
+      checked++;
+      requested    = record_request(slot);
+      written_back = 0;
+      bursts       = '{0, 0, 0};
+      foreach (write_log[n]) begin
+        for (int unsigned b = 0; b < BUFFERS; b++) begin
+          if (!burst_hits(write_log[n], watched[job], b)) continue;
+          bursts[b]++;
+          if (write_log[n].answered == 0 || write_log[n].answered >= requested) begin
+            fail($sformatf(
+                 "record of tag %08h requested in cycle %0d, %s burst at %012h answered in cycle %0d",
+                 watched[job].tag,
+                 requested,
+                 buffer_name(b),
+                 write_log[n].addr,
+                 write_log[n].answered
+                 ));
+          end
+          if (requested - write_log[n].answered < record_gap) begin
+            record_gap = requested - write_log[n].answered;
+          end
+          if (b == BUF_HARQ && write_log[n].answered > written_back) begin
+            written_back = write_log[n].answered;
+          end
+        end
+      end
+
+      // Output writes of a HARQ job
+      if (bursts[BUF_HARQ] != 0) begin
+        foreach (write_log[n]) begin
+          for (int unsigned b = BUF_OUT; b < BUFFERS; b++) begin
+            if (!burst_hits(write_log[n], watched[job], b)) continue;
+            if (write_log[n].requested <= written_back) begin
+              fail($sformatf(
+                   "tag %08h: %s burst at %012h requested in cycle %0d, write-back answered in cycle %0d",
+                   watched[job].tag,
+                   buffer_name(b),
+                   write_log[n].addr,
+                   write_log[n].requested,
+                   written_back
+                   ));
+            end
+            if (write_log[n].requested - written_back < closest) begin
+              closest = write_log[n].requested - written_back;
+            end
+          end
+        end
+      end
+
+      if (record[8*'h04+:8] == 8'(ST_OK)) begin
+        for (int unsigned b = 0; b < BUFFERS; b++) begin
+          if (watched[job].bytes[b] != 0 && bursts[b] == 0) begin
+            fail($sformatf("tag %08h completed OK without a %s write", watched[job].tag,
+                           buffer_name(b)));
+          end
+        end
+      end
+    end
+    if (checked != watched.size()) begin
+      fail($sformatf("%0d of %0d watched jobs found in the completion ring", checked,
+                     watched.size()));
+    end
+    note($sformatf("write order of %0d jobs checked, %0d bursts logged", checked,
+                   write_log.size()));
+    if (record_gap != '1) note($sformatf("closest record write: %0d cycles after a data response", record_gap));
+    if (closest != '1) note($sformatf("closest output write: %0d cycles after the write-back", closest));
+  endfunction
+
+  // No write of the given buffers of a job reached the port
+  function automatic void expect_no_writes(input int unsigned job, input bit harq,
+                                           input string what);
+    foreach (write_log[n]) begin
+      for (int unsigned b = 0; b < BUFFERS; b++) begin
+        if (b == BUF_HARQ && !harq) continue;
+        if (burst_hits(write_log[n], watched[job], b)) begin
+          fail($sformatf(
+               "tag %08h after a failed %s: %s burst at %012h in cycle %0d",
+               watched[job].tag,
+               what,
+               buffer_name(b),
+               write_log[n].addr,
+               write_log[n].requested
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Jobs of the write order tests
+  // ===========================================================================
+  function automatic desc_t desc_decode_k1024(input logic [31:0] tag);
+    desc_t d = desc_decode_k40(tag, 0, 0);
+    d.k       = 13'd1024;
+    d.windows = 4'd0;
+    d.f1      = 13'd31;
+    d.f2      = 13'd64;
+    d.e       = 16'd3084;
+    return d;
+  endfunction
+
+  // K = 256 in table mode, where F1 and F2 are not checked
+  function automatic desc_t desc_table_k256(input logic [31:0] tag, input int ring);
+    desc_t d = ring == 0 ? desc_decode_k40(tag, 0, 0) : desc_encode_k40(tag);
+    d.k         = 13'd256;
+    d.e         = 16'd780;
+    d.ilv_table = 1'b1;
+    return d;
+  endfunction
+
+  // Zero-data job with checked outputs, watched on the port
+  function automatic void post_watched(input int ring, input desc_t d);
+    pool.attach_zero(d, 1'b1);
+    void'(watch_job(d));
+    void'(submit_zero(ring, d));
+  endfunction
+
+  // ===========================================================================
+  // Combining behind failed write-backs
+  // ===========================================================================
+  // A long storing job fails its write-back halfway, with bursts of it still
+  // unanswered, while short combining jobs on the same buffer wait behind it.
+  // A long combining job on the buffer then fails the same way. Every job
+  // must complete, and no job reads the buffer before the last response of
+  // the write-back ahead of it (the manager checker holds this for every
+  // pair, the test for the first).
+  task automatic post_chained(input logic [31:0] tag, input longint unsigned harq);
+    desc_t d = desc_decode_k40(tag, 0, 0);
+    d.harq_mode = 2'd2;
+    pool.attach_zero(d, 1'b1);
+    d.harq_addr = harq;
+    void'(submit_zero(0, d));
+  endtask
+
+  task automatic test_harq_wb_fail_chain();
+    localparam int unsigned FAIL_AT = 9000;
+    desc_t           d;
+    longint unsigned harq;
+    int unsigned     bytes;
+    int unsigned     long_jobs [$];
+    longint unsigned read_at;
+    longint unsigned last_answer;
+    int unsigned     first_bursts;
+    int unsigned     failures;
+    int unsigned     starts;
+
+    if (!HARQ_EN) fail("harq_wb_fail_chain needs the HARQ option");
+    u_mem.wr_latency_min = 1000;
+    u_mem.wr_latency_max = 2000;
+    log_port = 1'b1;
+    start_rings(4, 4, 5);
+
+    // Long store, write-back fails
+    d = desc_decode_long(32'hC7_0000, 1);
+    d.harq_mode = 2'd1;
+    pool.attach_zero(d, 1'b0);
+    bytes = ncb_of(d);
+    d.harq_addr = pool.alloc_checked(bytes, 8'h00, 8'h00);
+    harq = d.harq_addr;
+    long_jobs.push_back(watch_job(d));
+    post_error_job(d, 0, 1'b1, harq + FAIL_AT, 1, RESP_SLVERR, XFER_HARQ_WR, 2);
+
+    // Short combining jobs, then a long one that fails its write-back too
+    post_chained(32'hC7_0001, harq);
+    post_chained(32'hC7_0002, harq);
+    d = desc_decode_long(32'hC7_0003, 1);
+    d.harq_mode = 2'd2;
+    pool.attach_zero(d, 1'b0);
+    d.harq_addr = harq;
+    long_jobs.push_back(watch_job(d));
+    void'(u_drv.post(0, desc_pack(d), record_error(d.tag, 0, u_drv.next_index(0), ST_DMA_ERR,
+                                                     xfer_detail(XFER_HARQ_WR, RESP_SLVERR), 2)));
+    post_chained(32'hC7_0004, harq);
+    void'(post_plain(0, 32'hC7_0005));
+    u_drv.doorbell(0);
+    finish_jobs();
+
+    // No output write after a failed write-back
+    foreach (long_jobs[i]) expect_no_writes(long_jobs[i], 1'b0, "HARQ write-back");
+
+    // The first read of the buffer follows every response of the first
+    // write-back, whose bursts end where the next write-back starts again
+    read_at = 0;
+    foreach (read_log[n]) begin
+      if (read_log[n].id == 4'(RID_HARQ) && read_log[n].addr >= harq &&
+          read_log[n].addr < harq + longint'(bytes)) begin
+        read_at = read_log[n].requested;
+        break;
+      end
+    end
+    if (read_at == 0) fail("the shared HARQ buffer was never read");
+    first_bursts = 0;
+    failures     = 0;
+    starts       = 0;
+    last_answer  = 0;
+    foreach (write_log[n]) begin
+      if (!burst_hits(write_log[n], watched[long_jobs[0]], BUF_HARQ)) continue;
+      if ((write_log[n].addr & ~longint'(BEAT_BYTES - 1)) == (harq & ~longint'(BEAT_BYTES - 1))) begin
+        starts++;
+      end
+      if (starts == 2) break;
+      first_bursts++;
+      if (write_log[n].resp != RESP_OKAY) failures++;
+      if (write_log[n].answered > last_answer) last_answer = write_log[n].answered;
+      if (write_log[n].answered == 0 || write_log[n].answered >= read_at) begin
+        fail($sformatf(
+             "HARQ read requested in cycle %0d, write-back burst at %012h answered in cycle %0d",
+             read_at,
+             write_log[n].addr,
+             write_log[n].answered
+             ));
+      end
+    end
+    if (failures == 0) fail("the first write-back had no failed burst");
+    note($sformatf(
+         "first write-back: %0d bursts, %0d failed, last answered %0d cycles before the next read",
+         first_bursts,
+         failures,
+         read_at - last_answer
+         ));
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 60;
+  endtask
+
+  // ===========================================================================
+  // Output writes behind the write-back of their job
+  // ===========================================================================
+  // Every job combines a HARQ buffer of 16s with zero LLRs, so it writes back
+  // 16s and decides every bit 0. Its hard decisions lie inside its own HARQ
+  // buffer at a random offset, and they are the bytes that must remain there.
+  function automatic longint unsigned alloc_harq_around(input desc_t d, input int unsigned offset,
+                                                        input logic [7:0] value);
+    int unsigned     ncb = ncb_of(d);
+    int unsigned     out = int'(d.k) / 8;
+    longint unsigned addr = pool.alloc(ncb);
+    u_mem.mem.fill(addr - GUARD_BYTES, GUARD_BYTES, GUARD_FILL);
+    u_mem.mem.fill(addr, ncb, value);
+    u_mem.mem.fill(addr + longint'(ncb), GUARD_BYTES, GUARD_FILL);
+    pool.regions.push_back('{addr - GUARD_BYTES, 32'(GUARD_BYTES), GUARD_FILL});
+    pool.regions.push_back('{addr + longint'(ncb), 32'(GUARD_BYTES), GUARD_FILL});
+    if (offset != 0) pool.regions.push_back('{addr, 32'(offset), value});
+    pool.regions.push_back('{addr + longint'(offset), 32'(out), 8'h00});
+    if (offset + out < ncb) begin
+      pool.regions.push_back('{addr + longint'(offset + out), 32'(ncb - offset - out), value});
+    end
+    return addr;
+  endfunction
+
+  task automatic test_harq_out_order();
+    localparam int unsigned JOBS = 12;
+    localparam logic [7:0] HARQ_VALUE = 8'h10;
+    desc_t       d;
+    int unsigned offset;
+
+    if (!HARQ_EN) fail("harq_out_order needs the HARQ option");
+    u_mem.wr_latency_min = 100;
+    u_mem.wr_latency_max = 600;
+    log_port = 1'b1;
+    start_rings(5, 5, 6);
+    for (int n = 0; n < JOBS; n++) begin
+      d = n % 3 == 2 ? desc_decode_k1024(32'hC8_0000 + n) : desc_decode_k40(32'hC8_0000 + n, 0, 0);
+      d.harq_mode = 2'd2;
+      d.soft_out  = SOFT_OUT_EN && n % 2 == 1;
+      d.in_addr   = pool.alloc(int'(d.e));
+      u_mem.mem.fill(d.in_addr, int'(d.e), 8'h00);
+      offset      = $urandom_range(ncb_of(d) - int'(d.k) / 8, 0);
+      d.harq_addr = alloc_harq_around(d, offset, HARQ_VALUE);
+      d.out_addr  = d.harq_addr + longint'(offset);
+      if (d.soft_out) d.soft_addr = pool.alloc(int'(d.k));
+      void'(watch_job(d));
+      void'(submit_zero(0, d));
+      if (n % 4 == 3) u_drv.doorbell(0);
+    end
+    finish_jobs();
+    check_write_order(u_drv.consumed);
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 60;
+  endtask
+
+  // ===========================================================================
+  // Records behind the data writes of their jobs
+  // ===========================================================================
+  task automatic test_cpl_after_data();
+    localparam int unsigned JOBS = 48;
+    desc_t       d;
+    int unsigned kind;
+    int          ring;
+
+    u_mem.wr_latency_min = 1;
+    u_mem.wr_latency_max = 500;
+    log_port = 1'b1;
+    start_rings(6, 6, 6);
+    for (int n = 0; n < JOBS; n++) begin
+      kind = $urandom_range(5, 0);
+      if (ENCODER_EN && kind >= 4) begin
+        ring = 1;
+        d = desc_encode_k40(32'hC9_0000 + n);
+        if (kind == 5) begin
+          d.k = 13'd1024;
+          d.f1 = 13'd31;
+          d.f2 = 13'd64;
+          d.e = 16'd3084;
+        end
+      end else begin
+        ring = 0;
+        d = kind % 2 == 1 ? desc_decode_k1024(32'hC9_0000 + n) :
+            desc_decode_k40(32'hC9_0000 + n, 0, 0);
+        d.harq_mode = HARQ_EN ? 2'($urandom_range(2, 0)) : 2'd0;
+        d.soft_out  = SOFT_OUT_EN && $urandom_range(1, 0) == 1;
+      end
+      post_watched(ring, d);
+      if (n % 6 == 5) begin
+        u_drv.doorbell(0);
+        u_drv.doorbell(1);
+      end
+    end
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    finish_jobs();
+    check_write_order(u_drv.consumed);
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 60;
+  endtask
+
+  // ===========================================================================
+  // A failed table read after a bad entry
+  // ===========================================================================
+  // The bad entry lies in the first beat of the table and the read error in
+  // the last, so the check has seen the entry when the error arrives.
+  function automatic void set_table_entry(input desc_t d, input int unsigned entry,
+                                          input logic [15:0] value);
+    u_mem.mem.write_byte(d.table_addr + longint'(2 * entry), value[7:0]);
+    u_mem.mem.write_byte(d.table_addr + longint'(2 * entry + 1), value[15:8]);
+  endfunction
+
+  task automatic post_table_error(input desc_t d, input int ring, input logic [1:0] resp);
+    post_error_job(d, ring, 1'b0, d.table_addr + 2 * longint'(d.k) - 1, 1, resp, XFER_TABLE, 0);
+  endtask
+
+  task automatic post_bad_table(input desc_t d, input int ring);
+    void'(u_drv.post(ring, desc_pack(d), record_error(d.tag, ring, u_drv.next_index(ring),
+                                                      ST_BAD_TABLE, 0, 0), ~DETAIL_BITS));
+  endtask
+
+  task automatic test_table_err_bad_entry();
+    desc_t d;
+
+    if (!TABLE_EN || !ENCODER_EN) fail("table_err_bad_entry needs the table and encoder options");
+    start_rings(5, 5, 6);
+    for (int ring = 0; ring < 2; ring++) begin
+      // Entry 0 out of range; a storing decode job leaves its HARQ buffer
+      d = ring == 0 ? desc_decode_k40(32'hCA_0000, 0, 0) : desc_encode_k40(32'hCA_0100);
+      d.ilv_table = 1'b1;
+      d.harq_mode = ring == 0 && HARQ_EN ? 2'd1 : 2'd0;
+      pool.attach_zero(d, 1'b0);
+      if (d.harq_mode != 0) d.harq_addr = pool.alloc_checked(ncb_of(d), HARQ_FILL, HARQ_FILL);
+      set_table_entry(d, 0, ring == 0 ? 16'(d.k) : 16'hFFFF);
+      post_table_error(d, ring, RESP_SLVERR);
+      void'(post_plain(ring, 32'hCA_0001 + 32'h100 * ring));
+
+      // Entry 1 repeats entry 0
+      d = desc_table_k256(32'hCA_0002 + 32'h100 * ring, ring);
+      pool.attach_zero(d, 1'b0);
+      set_table_entry(d, 1, 16'h0000);
+      post_table_error(d, ring, RESP_DECERR);
+      void'(post_plain(ring, 32'hCA_0003 + 32'h100 * ring));
+
+      // The same faults without the read error
+      d = ring == 0 ? desc_decode_k40(32'hCA_0004, 0, 0) : desc_encode_k40(32'hCA_0104);
+      d.ilv_table = 1'b1;
+      pool.attach_zero(d, 1'b0);
+      set_table_entry(d, 0, ring == 0 ? 16'(d.k) : 16'hFFFF);
+      post_bad_table(d, ring);
+      d = desc_table_k256(32'hCA_0005 + 32'h100 * ring, ring);
+      pool.attach_zero(d, 1'b0);
+      set_table_entry(d, 1, 16'h0000);
+      post_bad_table(d, ring);
+      void'(post_plain(ring, 32'hCA_0006 + 32'h100 * ring));
+      u_drv.doorbell(ring);
+    end
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // No transfer after a failed one
+  // ===========================================================================
+  // Jobs fail on each read they make and on the HARQ write-back, each one
+  // followed by a good job. A job whose read fails writes none of its
+  // buffers, and one whose write-back fails writes no output.
+  task automatic test_no_xfer_after_err();
+    desc_t       d;
+    int unsigned read_failed[$];
+    int unsigned wb_failed  [$];
+
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 200;
+    log_port = 1'b1;
+    start_rings(5, 5, 6);
+
+    // Input read of a job that would store and write soft output
+    d = desc_decode_k40(32'hCB_0000, 0, 0);
+    d.harq_mode = HARQ_EN ? 2'd1 : 2'd0;
+    d.soft_out  = SOFT_OUT_EN;
+    pool.attach_zero(d, 1'b0);
+    if (HARQ_EN) d.harq_addr = pool.alloc_checked(ncb_of(d), HARQ_FILL, HARQ_FILL);
+    read_failed.push_back(watch_job(d));
+    post_error_job(d, 0, 1'b0, d.in_addr + 40, 1, RESP_SLVERR, XFER_INPUT, 0);
+    post_watched(0, desc_decode_k40(32'hCB_0001, 0, 0));
+
+    // First burst of a long input read
+    d = desc_decode_k1024(32'hCB_0002);
+    d.soft_out = SOFT_OUT_EN;
+    pool.attach_zero(d, 1'b0);
+    read_failed.push_back(watch_job(d));
+    post_error_job(d, 0, 1'b0, d.in_addr, 1, RESP_DECERR, XFER_INPUT, 0);
+    post_watched(0, desc_decode_k1024(32'hCB_0003));
+
+    if (HARQ_EN) begin
+      // HARQ read of a combining job
+      d = desc_decode_k40(32'hCB_0004, 0, 0);
+      d.harq_mode = 2'd2;
+      d.soft_out  = SOFT_OUT_EN;
+      pool.attach_zero(d, 1'b0);
+      d.harq_addr = pool.alloc_checked(ncb_of(d), HARQ_FILL, HARQ_FILL);
+      read_failed.push_back(watch_job(d));
+      post_error_job(d, 0, 1'b0, d.harq_addr + 100, 1, RESP_DECERR, XFER_HARQ_RD, 0);
+      post_watched(0, desc_decode_k40(32'hCB_0005, 0, 0));
+
+      // Write-back of a storing job with soft output
+      d = desc_decode_k40(32'hCB_0006, 0, 0);
+      d.harq_mode = 2'd1;
+      d.soft_out  = SOFT_OUT_EN;
+      pool.attach_zero(d, 1'b0);
+      wb_failed.push_back(watch_job(d));
+      post_error_job(d, 0, 1'b1, d.harq_addr + 50, 1, RESP_SLVERR, XFER_HARQ_WR, 2);
+      post_watched(0, desc_decode_k40(32'hCB_0007, 0, 0));
+    end
+
+    if (TABLE_EN) begin
+      // Table read of a storing job
+      d = desc_decode_k40(32'hCB_0008, 0, 0);
+      d.ilv_table = 1'b1;
+      d.harq_mode = HARQ_EN ? 2'd1 : 2'd0;
+      d.soft_out  = SOFT_OUT_EN;
+      pool.attach_zero(d, 1'b0);
+      if (HARQ_EN) d.harq_addr = pool.alloc_checked(ncb_of(d), HARQ_FILL, HARQ_FILL);
+      read_failed.push_back(watch_job(d));
+      post_error_job(d, 0, 1'b0, d.table_addr + 10, 1, RESP_SLVERR, XFER_TABLE, 0);
+      post_watched(0, desc_decode_k40(32'hCB_0009, 0, 0));
+    end
+    u_drv.doorbell(0);
+
+    if (ENCODER_EN) begin
+      // Encoder input read, and table read of a table-mode job
+      d = desc_encode_k40(32'hCB_0100);
+      pool.attach_zero(d, 1'b0);
+      read_failed.push_back(watch_job(d));
+      post_error_job(d, 1, 1'b0, d.in_addr + 2, 1, RESP_DECERR, XFER_ENC_IN, 0);
+      post_watched(1, desc_encode_k40(32'hCB_0101));
+      if (TABLE_EN) begin
+        d = desc_encode_k40(32'hCB_0102);
+        d.ilv_table = 1'b1;
+        pool.attach_zero(d, 1'b0);
+        read_failed.push_back(watch_job(d));
+        post_error_job(d, 1, 1'b0, d.table_addr + 79, 1, RESP_SLVERR, XFER_TABLE, 0);
+        post_watched(1, desc_encode_k40(32'hCB_0103));
+      end
+      u_drv.doorbell(1);
+    end
+    finish_jobs();
+
+    foreach (read_failed[i]) expect_no_writes(read_failed[i], 1'b1, "read");
+    foreach (wb_failed[i]) expect_no_writes(wb_failed[i], 1'b0, "HARQ write-back");
+    check_write_order(u_drv.consumed);
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 60;
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
   // Each test runs in a process of its own, which keeps the code Verilator
@@ -2181,7 +2818,12 @@ module ptd_tb_tests
         "cpl_full_inflight",
         "reset_full_queues",
         "fetch_small_rings",
-        "fetch_err_disable"
+        "fetch_err_disable",
+        "harq_wb_fail_chain",
+        "harq_out_order",
+        "cpl_after_data",
+        "table_err_bad_entry",
+        "no_xfer_after_err"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -2407,6 +3049,46 @@ module ptd_tb_tests
     @(start);
     if (selected == "fetch_err_disable") begin
       test_fetch_err_disable();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "harq_wb_fail_chain") begin
+      test_harq_wb_fail_chain();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "harq_out_order") begin
+      test_harq_out_order();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cpl_after_data") begin
+      test_cpl_after_data();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "table_err_bad_entry") begin
+      test_table_err_bad_entry();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "no_xfer_after_err") begin
+      test_no_xfer_after_err();
       finished = 1'b1;
     end
   end
