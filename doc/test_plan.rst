@@ -113,6 +113,58 @@ on an unused ID. Every run stopped at the first wrong response, by cycle
 were found only by the completion records about 10,000 and 26,000 cycles
 later, and the moved write error was not found.
 
+1.2 Directed runs on rules of the specification
+-----------------------------------------------
+
+Some rules of the interface specification have directed top-level runs of
+their own, in the last sections of ``dv/tests/top_tests.txt``. A run whose
+name ends in ``_min`` uses the build without options. The write-order checks
+read a log of the AW and B handshakes that ``ptd_tb_tests`` keeps during the
+run, in which a burst counts from the first cycle of its AWVALID. The runs
+and the rules they check are listed below.
+
+==================================  =======  ==================================================
+Runs                                Section  Rule and check
+==================================  =======  ==================================================
+``fetch_disable_bound`` and         3.3      At most 16 descriptors of a ring are read after
+``fetch_disable_bound_min``                  the write that clears ENABLE, and none after a
+                                             read of CTRL returns ACTIVE clear.
+``dma_err_pair``                    5.4      When both transfers of a pair fail, DETAIL names
+                                             one of them with its own response.
+``cpl_full_cons`` and               4.3      Behind a full completion ring, CONS runs at most
+``cpl_full_cons_min``                        25 (decode) and 44 (encode) descriptors ahead of
+                                             the records of its ring.
+``cpl_page_ref`` and                4.3      Record writes that meet at a 4 KiB boundary are
+``cpl_page_ref_min``                         separate writes with their own responses.
+``harq_wb_fail_chain``              4.4, 12  A long storing job and a long combining job fail
+                                             their HARQ write-backs halfway, with short
+                                             combining jobs on the same buffer between and
+                                             after them. Every job completes with its own
+                                             status, the failed ones write no output, and the
+                                             first read of the buffer follows the last
+                                             response of the failed write-back.
+``harq_out_order``                  4.4      Twelve combining jobs place their hard decisions
+                                             inside their own HARQ buffers. Every output write
+                                             is requested after the last write response of
+                                             the write-back of its job, and the hard decisions
+                                             are the bytes that remain.
+``cpl_after_data`` and              11, 12   Forty-eight random decode and encode jobs run
+``cpl_after_data_min``                       with write responses after 1 to 500 cycles. Every
+                                             record write is requested after the write
+                                             responses of all data writes of its jobs.
+``no_xfer_after_err`` and           12       Jobs fail on each kind of read and on the HARQ
+``no_xfer_after_err_min``                    write-back. A job whose read fails writes none of
+                                             its buffers, and one whose write-back fails
+                                             writes no output.
+``table_err_bad_entry``             8.6      Decode and encode tables with an entry of K or
+                                             more, or a repeated entry, in their first beat
+                                             and a read error on their last beat complete
+                                             with DMA_ERR and transfer code 3, and a storing
+                                             job leaves its HARQ buffer unchanged. The same
+                                             tables without the error complete with
+                                             BAD_TABLE.
+==================================  =======  ==================================================
+
 2. Coverage measurement
 =======================
 
