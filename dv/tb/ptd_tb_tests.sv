@@ -2480,7 +2480,8 @@ module ptd_tb_tests
     // write-back, whose bursts end where the next write-back starts again
     read_at = 0;
     foreach (read_log[n]) begin
-      if (read_log[n].id == 4'(RID_HARQ) && read_log[n].addr >= harq &&
+      if (read_log[n].id == 4'(RID_HARQ) &&
+          read_log[n].addr >= (harq & ~longint'(BEAT_BYTES - 1)) &&
           read_log[n].addr < harq + longint'(bytes)) begin
         read_at = read_log[n].requested;
         break;
