@@ -263,19 +263,26 @@ module ptd_encoder_chk
     end
   end
 
+  // Each bound of a queue is asserted on its own, because the simulator checks
+  // only the last operand of a property "and" (Verilator 5.052)
   table_queue_bound :
-  assert property ((table_push |-> table_count != 2'd2 || table_pop)
-                   and (table_pop |-> table_count != '0))
-  else $error("FAIL: table beat queue overflow or underflow");
+  assert property (table_push |-> table_count != 2'd2 || table_pop)
+  else $error("FAIL: table beat queue overflow");
+
+  table_queue_nonempty :
+  assert property (table_pop |-> table_count != '0)
+  else $error("FAIL: table beat queue underflow");
 
   // ===========================================================================
   // Output queue
   // ===========================================================================
   out_queue_bound :
-  assert property ((out_push |-> out_held < ($clog2(
-      OUT_DEPTH
-  ) + 1)'(OUT_DEPTH) || out_pop) and(out_pop |-> out_held != '0))
-  else $error("FAIL: output beat queue overflow or underflow");
+  assert property (out_push |-> out_held < ($clog2(OUT_DEPTH) + 1)'(OUT_DEPTH) || out_pop)
+  else $error("FAIL: output beat queue overflow");
+
+  out_queue_nonempty :
+  assert property (out_pop |-> out_held != '0)
+  else $error("FAIL: output beat queue underflow");
 
   pack_flush_alone :
   assert property (pack_flush |-> !pack_in_valid)
