@@ -40,7 +40,8 @@ ENC_TB := \
 	$(ENC_DIR)/ptd_enc_tb.sv
 
 # Test, seed and extra arguments. The perf runs behind a 200-cycle port model
-# must sustain 16 bits per cycle.
+# must sustain 16 bits per cycle. The backlog run must fill the completion
+# queue and the slowout run the output beat queue up to its room margin.
 ENC_TESTS := \
 	basic:101 \
 	sizes:102 \
@@ -52,6 +53,9 @@ ENC_TESTS := \
 	reset:112:+reset_at=2500 \
 	rows:113 \
 	tblerr:114 \
+	edges:115 \
+	backlog:116:+done_min=8 \
+	slowout:117:+queue_min=56 \
 	perf:108:+rate_min=16 \
 	perf095:109:+rate_min=16 \
 	perf504:110:+rate_min=16 \

@@ -98,7 +98,7 @@ def one_bank_table(rng, k):
 # =============================================================================
 
 class Test:
-    def __init__(self, name, seed, latency=(1, 40), ready=70, gap=30):
+    def __init__(self, name, seed, latency=(1, 40), ready=70, gap=30, write=None):
         self.name = name
         self.rng = np.random.default_rng(seed)
         self.alloc = Allocator(self.rng)
@@ -107,6 +107,7 @@ class Test:
         self.latency = latency
         self.ready = ready
         self.gap = gap
+        self.write_port = write
 
     def load_input(self, d, bits=None):
         k = d["k"]
@@ -136,6 +137,8 @@ class Test:
     def write(self, path):
         with open(path, "w") as out:
             out.write(f"config {self.latency[0]} {self.latency[1]} {self.ready} {self.gap}\n")
+            if self.write_port is not None:
+                out.write("write {} {} {}\n".format(*self.write_port))
             for kind, ranges in (("r", self.mem.read_errors), ("w", self.mem.write_errors)):
                 for lo, hi, resp in ranges:
                     out.write(f"error {kind} {lo:x} {hi:x} {resp}\n")
@@ -304,6 +307,97 @@ def test_mixed(t):
         t.add(d)
 
 
+def failed_token(t, k):
+    """A job that failed its K check reaches the encoder with its status."""
+    d = descriptor(t.rng, t.alloc, k)
+    t.load_input(d)
+    bad = dict(d)
+    bad["k"] = k + 4
+    status, detail = job.check_descriptor(bad, job.RING_ENC)
+    assert status == job.ST_BAD_FIELD and detail == job.FLD_K
+    t.add(bad, token_status=status, token_detail=detail)
+
+
+def beat_end_k0(t, k, memory, e, mask, period):
+    """K0 at which the last of E bits closes a beat and a 64-position word.
+
+    The E-th visited position is followed in the buffer by no transmitted
+    position of the same word, so the scan has no bit left in that word.
+    """
+    positions = ratematch.transmitted_positions(k, memory, mask, period)
+    count = len(positions)
+    starts = []
+    for start in range(count):
+        end = (start + e) % count
+        last = positions[(end - 1) % count]
+        if end == 0 or positions[end] // 64 != last // 64:
+            starts.append(int(positions[start]))
+    return int(t.rng.choice(starts))
+
+
+def test_edges(t):
+    """Table-mode jobs whose input read fails, and outputs that end on a beat."""
+    for table_fails in (False, True, False):
+        k = int(t.rng.choice([48, 504, 3080]))
+        d = descriptor(t.rng, t.alloc, k, table=True)
+        t.load_input(d)
+        t.load_table(d, t.rng.permutation(k))
+        read_error(t, d, job.RESP_SLVERR if table_fails else job.RESP_DECERR)
+        if table_fails:
+            lo = d["table_addr"] + int(t.rng.integers(0, 2 * k))
+            lo -= lo % BEAT_BYTES
+            t.mem.read_errors.append((lo, lo + BEAT_BYTES, job.RESP_SLVERR))
+        t.add(d)
+        d = descriptor(t.rng, t.alloc, k, table=True)
+        t.load_input(d)
+        t.load_table(d, t.rng.permutation(k))
+        t.add(d)
+        d = descriptor(t.rng, t.alloc, int(t.rng.choice([40, 504])))
+        t.load_input(d)
+        t.add(d)
+
+    # E a multiple of 256 bits
+    for k, memory, mask, e in ((56, 2, (1, 1), 256), (504, 3, (1, 1), 768),
+                               (504, 2, (0x5, 3), 1280), (3080, 3, None, 4096),
+                               (6144, 3, (0xFFFFFFFF, 32), 30720), (6144, 2, None, 7168)):
+        mask = mask if mask is not None else random_mask(t.rng)
+        k0 = beat_end_k0(t, k, memory, e, *mask)
+        d = descriptor(t.rng, t.alloc, k, memory=memory, e=e, k0=k0, mask=mask)
+        t.load_input(d)
+        t.add(d)
+
+
+def test_backlog(t):
+    """Write responses late enough to fill the completion queue, failed jobs among them."""
+    for _ in range(3):
+        for _ in range(9):
+            d = descriptor(t.rng, t.alloc, int(t.rng.choice([40, 48, 56])))
+            t.load_input(d)
+            t.add(d)
+        failed_token(t, 40)
+        d = descriptor(t.rng, t.alloc, 6144, e=5 * 6144, k0=0, mask=(0xFFFFFFFF, 32))
+        t.load_input(d)
+        t.add(d)
+        failed_token(t, 504)
+        failed_token(t, 40)
+        for _ in range(3):
+            d = descriptor(t.rng, t.alloc, 40)
+            t.load_input(d)
+            t.add(d)
+
+
+def test_slowout(t):
+    """An output port slower than the rate matcher."""
+    for _ in range(6):
+        k = int(t.rng.choice([3080, 6144]))
+        d = descriptor(t.rng, t.alloc, k, e=5 * k, mask=(0xFFFFFFFF, 32))
+        t.load_input(d)
+        t.add(d)
+        d = descriptor(t.rng, t.alloc, int(t.rng.choice([40, 504])))
+        t.load_input(d)
+        t.add(d)
+
+
 def test_perf(t, k, e, count):
     f1, f2 = qpp_coefficients(k) if k == 6144 else random_qpp(t.rng, k)
     for _ in range(count):
@@ -332,6 +426,9 @@ TESTS = {
                 lambda t: test_perf(t, 6144, 6468, 8)),
     "rows":    (23, dict(latency=(150, 250), ready=100, gap=0), test_rows),
     "tblerr":  (24, dict(latency=(1, 60), ready=70, gap=30), test_tblerr),
+    "edges":   (25, dict(), test_edges),
+    "backlog": (26, dict(latency=(1, 4), ready=100, gap=0, write=(300, 300, 100)), test_backlog),
+    "slowout": (27, dict(latency=(1, 20), ready=100, gap=0, write=(1, 40, 8)), test_slowout),
 }
 
 

@@ -59,6 +59,28 @@ module ptd_enc_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Peaks of the output beat queue and the completion queue, which the runs
+  // with a slow output port must reach
+  int unsigned queue_peak;
+  int unsigned queue_min;
+  int unsigned done_peak;
+  int unsigned done_min;
+
+  initial begin
+    if (!$value$plusargs("queue_min=%d", queue_min)) queue_min = 0;
+    if (!$value$plusargs("done_min=%d", done_min)) done_min = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_peak <= 0;
+      done_peak  <= 0;
+    end else begin
+      if (int'(u_dut.u_write.held) > queue_peak) queue_peak <= int'(u_dut.u_write.held);
+      if (int'(u_dut.u_write.done_count) > done_peak) done_peak <= int'(u_dut.u_write.done_count);
+    end
+  end
+
   // ===========================================================================
   // Job tokens
   // ===========================================================================
@@ -285,8 +307,13 @@ module ptd_enc_tb;
               ? real'(bits_after_first) / real'(done_cycle[$] - done_cycle[0]) : overall;
     $display("enc %s: %0d bits in %0d cycles, %0.2f bits per cycle overall, %0.2f sustained",
              test_name, bits_total, done_cycle[$] - first_accept, overall, sustained);
-    $display("enc %s: at most %0d reads and %0d writes in flight", test_name, u_mem.rd_peak,
-             u_mem.wr_peak);
+    $display("enc %s: at most %0d reads and %0d writes in flight, %0d beats and %0d jobs queued",
+             test_name, u_mem.rd_peak, u_mem.wr_peak, queue_peak, done_peak);
+    if (queue_peak < queue_min || done_peak < done_min) begin
+      $display("FAIL enc %s: at most %0d beats and %0d jobs queued, the run needs %0d and %0d",
+               test_name, queue_peak, done_peak, queue_min, done_min);
+      errors++;
+    end
     if (rate_check && sustained < rate_min) begin
       $display("FAIL enc %s: sustained %0.2f bits per cycle is below %0.2f", test_name, sustained,
                rate_min);

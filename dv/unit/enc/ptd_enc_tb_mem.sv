@@ -139,7 +139,7 @@ module ptd_enc_tb_mem
         write_count[t.addr] = write_count.exists(t.addr) ? write_count[t.addr] + 1 : 1;
         wr_queue.push_back(t);
       end
-      wr.req_ready <= wr_queue.size() + rsp_queue.size() < IN_FLIGHT_MAX && chance(ready_pct);
+      wr.req_ready <= wr_queue.size() + rsp_queue.size() < IN_FLIGHT_MAX && chance(wr_ready_pct);
 
       // data of the oldest transfer being filled
       if (wr.data_valid && wr.data_ready) begin
@@ -158,7 +158,7 @@ module ptd_enc_tb_mem
           end
           wr_beat++;
           if (wr_beat == t.beats) begin
-            t.due = cycle + u64'(pick(latency_min, latency_max));
+            t.due = cycle + u64'(pick(wr_latency_min, wr_latency_max));
             rsp_queue.push_back(t);
             void'(wr_queue.pop_front());
             wr_beat = 0;
@@ -166,7 +166,7 @@ module ptd_enc_tb_mem
           end
         end
       end
-      wr.data_ready <= wr_queue.size() != 0 && chance(ready_pct);
+      wr.data_ready <= wr_queue.size() != 0 && chance(wr_ready_pct);
 
       // responses in request order
       if (wr.rsp_valid && wr.rsp_ready) begin

@@ -15,6 +15,11 @@ package ptd_enc_tb_pkg;
   int unsigned latency_max = 40;
   int unsigned ready_pct = 70;
   int unsigned gap_pct = 30;
+
+  // Write port, the same as the read port unless the vectors set it apart
+  int unsigned wr_latency_min = 1;
+  int unsigned wr_latency_max = 40;
+  int unsigned wr_ready_pct = 70;
   u64 cycle = 0;
 
   function automatic int unsigned pick(int unsigned low, int unsigned high);
@@ -117,6 +122,11 @@ package ptd_enc_tb_pkg;
       if (word == "end") break;
       if (word == "config") begin
         void'($fscanf(fd, " %d %d %d %d", latency_min, latency_max, ready_pct, gap_pct));
+        wr_latency_min = latency_min;
+        wr_latency_max = latency_max;
+        wr_ready_pct   = ready_pct;
+      end else if (word == "write") begin
+        void'($fscanf(fd, " %d %d %d", wr_latency_min, wr_latency_max, wr_ready_pct));
       end else if (word == "error") begin
         string  kind;
         fault_t fault;
