@@ -30,7 +30,7 @@ Target          Testbench and runs
 ``test-dma``    AXI4 manager with five read and five write clients, five seeds
 ``test-derm``   De-rate-matcher, channel store and output stage, both builds
 ``test-array``  Iteration control and SISO array, eleven runs
-``test-enc``    Encoder and rate matcher, seventeen runs
+``test-enc``    Encoder and rate matcher, eighteen runs
 ``test-agu``    QPP and table address generation
 ``test-perm``   Permutation network and extrinsic store
 ``test-jq``     Register file, job queue and descriptor checks, both builds

@@ -56,6 +56,7 @@ ENC_TESTS := \
 	edges:115 \
 	backlog:116:+done_min=8 \
 	slowout:117:+queue_min=56 \
+	tokerr:118 \
 	perf:108:+rate_min=16 \
 	perf095:109:+rate_min=16 \
 	perf504:110:+rate_min=16 \

@@ -386,6 +386,26 @@ def test_backlog(t):
             t.add(d)
 
 
+def test_tokerr(t):
+    """Failed jobs between a long input read and an input read that fails at once.
+
+    The error beat of the next read is on the port while the failed job leaves
+    the load stage, and must not be taken as its outcome.
+    """
+    for k in (6144, 3080, 6144, 504):
+        d = descriptor(t.rng, t.alloc, k)
+        t.load_input(d)
+        t.add(d)
+        failed_token(t, int(t.rng.choice([40, 504])))
+        d = descriptor(t.rng, t.alloc, 40)
+        t.load_input(d)
+        read_error(t, d, job.RESP_SLVERR)
+        t.add(d)
+        d = descriptor(t.rng, t.alloc, 504)
+        t.load_input(d)
+        t.add(d)
+
+
 def test_slowout(t):
     """An output port slower than the rate matcher."""
     for _ in range(6):
@@ -428,6 +448,7 @@ TESTS = {
     "tblerr":  (24, dict(latency=(1, 60), ready=70, gap=30), test_tblerr),
     "edges":   (25, dict(), test_edges),
     "backlog": (26, dict(latency=(1, 4), ready=100, gap=0, write=(300, 300, 100)), test_backlog),
+    "tokerr":  (28, dict(latency=(100, 100), ready=100, gap=0), test_tokerr),
     "slowout": (27, dict(latency=(1, 20), ready=100, gap=0, write=(1, 40, 8)), test_slowout),
 }
 
