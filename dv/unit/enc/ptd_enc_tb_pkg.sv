@@ -20,6 +20,7 @@ package ptd_enc_tb_pkg;
   int unsigned wr_latency_min = 1;
   int unsigned wr_latency_max = 40;
   int unsigned wr_ready_pct = 70;
+
   u64 cycle = 0;
 
   function automatic int unsigned pick(int unsigned low, int unsigned high);
