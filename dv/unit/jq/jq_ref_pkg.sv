@@ -248,6 +248,82 @@ package jq_ref_pkg;
     f.k0 = 0;
   endfunction
 
+  // Field edits written as "name=value" words, for example "legal_k=6144
+  // f1=263 scale[3]=99". Values are decimal or 0x hex with optional
+  // underscores. legal_k moves the job to a legal K as set_k does, and scale
+  // without an index sets all 32 bytes.
+  function automatic longint unsigned edit_value(input string text);
+    string           digits = "";
+    longint unsigned value = 0;
+    bit              hex = text.len() > 2 && text.substr(0, 1) == "0x";
+    int              found;
+    for (int i = hex ? 2 : 0; i < text.len(); i++) begin
+      if (text[i] != "_") digits = {digits, string'(text[i])};
+    end
+    found = hex ? $sscanf(digits, "%h", value) : $sscanf(digits, "%d", value);
+    if (digits.len() == 0 || found != 1) $fatal(1, "bad value in field edit: %s", text);
+    return value;
+  endfunction
+
+  function automatic void edit_field(ref fields_t f, input string name,
+                                     input longint unsigned value);
+    int index;
+    if (name.len() > 7 && name.substr(0, 5) == "scale[" && name[name.len()-1] == "]") begin
+      index = name.substr(6, name.len() - 2).atoi();
+      if (index < 0 || index > 31) $fatal(1, "bad scale index in field edit: %s", name);
+      f.scale[index] = int'(value);
+      return;
+    end
+    case (name)
+      "legal_k":    set_k(f, int'(value));
+      "op":         f.op = int'(value);
+      "k":          f.k = int'(value);
+      "windows":    f.windows = int'(value);
+      "memory":     f.memory = int'(value);
+      "ilv":        f.ilv = int'(value);
+      "fb":         f.fb = int'(value);
+      "ff":         f.ff = int'(value);
+      "harq":       f.harq = int'(value);
+      "soft_out":   f.soft_out = int'(value);
+      "in_shift":   f.in_shift = int'(value);
+      "f1":         f.f1 = int'(value);
+      "f2":         f.f2 = int'(value);
+      "e":          f.e = int'(value);
+      "k0":         f.k0 = int'(value);
+      "mask":       f.mask = 32'(value);
+      "period":     f.period = int'(value);
+      "half_limit": f.half_limit = int'(value);
+      "min_half":   f.min_half = int'(value);
+      "crc_len":    f.crc_len = int'(value);
+      "crc_poly":   f.crc_poly = int'(value);
+      "in_addr":    f.in_addr = value;
+      "harq_addr":  f.harq_addr = value;
+      "table_addr": f.table_addr = value;
+      "out_addr":   f.out_addr = value;
+      "soft_addr":  f.soft_addr = value;
+      "scale":      for (int h = 0; h < 32; h++) f.scale[h] = int'(value);
+      default:      $fatal(1, "unknown field in field edit: %s", name);
+    endcase
+  endfunction
+
+  // One "name=value" word
+  function automatic void edit_word(ref fields_t f, input string word);
+    int split = -1;
+    for (int i = word.len() - 1; i >= 0; i--) if (word[i] == "=") split = i;
+    if (split < 1 || split == word.len() - 1) $fatal(1, "bad field edit: %s", word);
+    edit_field(f, word.substr(0, split - 1), edit_value(word.substr(split + 1, word.len() - 1)));
+  endfunction
+
+  function automatic void edit(ref fields_t f, input string edits);
+    int start = 0;
+    for (int i = 0; i <= edits.len(); i++) begin
+      if (i == edits.len() || edits[i] == " ") begin
+        if (i > start) edit_word(f, edits.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
   // ===========================================================================
   // Reference checks, in table order
   // ===========================================================================

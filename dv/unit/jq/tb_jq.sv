@@ -64,10 +64,8 @@ module tb_jq
   ptd_csr_if csr_regs ();
   ptd_dma_rd_if desc_rd ();
   ptd_dma_wr_if cpl_wr ();
-  ptd_job_if dec_job ();
-  ptd_job_if dec_done ();
-  ptd_job_if enc_job ();
-  ptd_job_if enc_done ();
+  ptd_job_if stage_job[2] ();
+  ptd_job_if stage_done[2] ();
 
   ptd_csr #(
       .ENCODER_EN (ENCODER_EN),
@@ -110,10 +108,10 @@ module tb_jq
       .regs    (csr_regs.jq),
       .desc_rd (desc_rd.client),
       .cpl_wr  (cpl_wr.client),
-      .dec_job (dec_job.src),
-      .dec_done(dec_done.dst),
-      .enc_job (enc_job.src),
-      .enc_done(enc_done.dst),
+      .dec_job (stage_job[0].src),
+      .dec_done(stage_done[0].dst),
+      .enc_job (stage_job[1].src),
+      .enc_done(stage_done[1].dst),
       .irq     (irq)
   );
 
@@ -425,78 +423,61 @@ module tb_jq
     return job;
   endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pipe[0].delete();
-      dec_job.ready  <= 1'b0;
-      dec_done.valid <= 1'b0;
-    end else begin
-      if (dec_job.valid && dec_job.ready) begin
-        held_t entry;
-        check_dispatch(0, dec_job.job);
-        entry.job           = dec_job.job;
-        entry.release_cycle = cycle + $urandom_range(0, 120);
-        pipe[0].push_back(entry);
-      end
-      if (dec_done.valid && dec_done.ready) void'(pipe[0].pop_front());
+  // Longest stage latency, decoder and encoder
+  localparam int RELEASE_MAX[2] = '{120, 80};
 
-      dec_job.ready <= !hold_decoder &&
-          (fast_downstream || (pipe[0].size() < PIPE_DEPTH && $urandom_range(
-          0, 3
-      ) != 0));
-      if (!(dec_done.valid && !dec_done.ready)) begin
-        if (pipe[0].size() != 0 && pipe[0][0].release_cycle <= cycle && $urandom_range(0, 1)) begin
-          dec_done.valid <= 1'b1;
-          dec_done.job   <= finish(0, pipe[0][0].job);
-          pipe[0][0].release_cycle = 1 << 30;
+  function automatic bit stage_held(int ring);
+    return (ring == 0) ? hold_decoder : hold_encoder;
+  endfunction
+
+  // A stage with room takes a job in three cycles of four
+  function automatic bit stage_room(int ring);
+    return pipe[ring].size() < PIPE_DEPTH && $urandom_range(0, 3) != 0;
+  endfunction
+
+  // The oldest job leaves after its latency, in every second cycle on average
+  function automatic bit stage_release(int ring);
+    return pipe[ring].size() != 0 && pipe[ring][0].release_cycle <= cycle && $urandom_range(0, 1);
+  endfunction
+
+  for (genvar ring = 0; ring < 2; ring++) begin : g_stage
+    if (ring == 0 || ENCODER_EN) begin : g_model
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pipe[ring].delete();
+          stage_job[ring].ready  <= 1'b0;
+          stage_done[ring].valid <= 1'b0;
         end else begin
-          dec_done.valid <= 1'b0;
-        end
-      end
-    end
-  end
+          if (stage_job[ring].valid && stage_job[ring].ready) begin
+            held_t entry;
+            check_dispatch(ring, stage_job[ring].job);
+            entry.job           = stage_job[ring].job;
+            entry.release_cycle = cycle + $urandom_range(0, RELEASE_MAX[ring]);
+            pipe[ring].push_back(entry);
+          end
+          if (stage_done[ring].valid && stage_done[ring].ready) void'(pipe[ring].pop_front());
 
-  if (ENCODER_EN) begin : g_encoder
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        pipe[1].delete();
-        enc_job.ready  <= 1'b0;
-        enc_done.valid <= 1'b0;
-      end else begin
-        if (enc_job.valid && enc_job.ready) begin
-          held_t entry;
-          check_dispatch(1, enc_job.job);
-          entry.job           = enc_job.job;
-          entry.release_cycle = cycle + $urandom_range(0, 80);
-          pipe[1].push_back(entry);
-        end
-        if (enc_done.valid && enc_done.ready) void'(pipe[1].pop_front());
-
-        enc_job.ready <= !hold_encoder &&
-            (fast_downstream || (pipe[1].size() < PIPE_DEPTH && $urandom_range(
-            0, 3
-        ) != 0));
-        if (!(enc_done.valid && !enc_done.ready)) begin
-          if (pipe[1].size() != 0 && pipe[1][0].release_cycle <= cycle && $urandom_range(
-                  0, 1
-              )) begin
-            enc_done.valid <= 1'b1;
-            enc_done.job   <= finish(1, pipe[1][0].job);
-            pipe[1][0].release_cycle = 1 << 30;
-          end else begin
-            enc_done.valid <= 1'b0;
+          stage_job[ring].ready <= !stage_held(ring) && (fast_downstream || stage_room(ring));
+          if (!(stage_done[ring].valid && !stage_done[ring].ready)) begin
+            if (stage_release(ring)) begin
+              stage_done[ring].valid <= 1'b1;
+              stage_done[ring].job   <= finish(ring, pipe[ring][0].job);
+              pipe[ring][0].release_cycle = 1 << 30;
+            end else begin
+              stage_done[ring].valid <= 1'b0;
+            end
           end
         end
       end
-    end
-  end else begin : g_no_encoder
-    // as in ptd_top without the encoder
-    assign enc_job.ready  = 1'b0;
-    assign enc_done.valid = 1'b0;
-    assign enc_done.job   = '0;
+    end else begin : g_absent
+      // as in ptd_top without the encoder
+      assign stage_job[ring].ready  = 1'b0;
+      assign stage_done[ring].valid = 1'b0;
+      assign stage_done[ring].job   = '0;
 
-    always @(posedge clk) begin
-      if (enc_job.valid) fail("encode job dispatched without an encoder");
+      always @(posedge clk) begin
+        if (stage_job[ring].valid) fail("encode job dispatched without an encoder");
+      end
     end
   end
 
@@ -764,6 +745,13 @@ module tb_jq
       fail($sformatf("%s: register %h reads %h, expected %h", what, addr, value, want));
   endtask
 
+  task automatic write_expect(input logic [11:0] addr, input logic [31:0] data,
+                              input logic [31:0] want, input string what,
+                              input logic [3:0] strb = 4'hF);
+    reg_write(addr, data, strb);
+    expect_reg(addr, want, what);
+  endtask
+
   task automatic wait_cycles(input int count);
     repeat (count) @(posedge clk);
   endtask
@@ -801,6 +789,11 @@ module tb_jq
 
   task automatic enable(input int ring, input bit on);
     reg_write(ring_reg(ring, 'h0C), 32'(on));
+  endtask
+
+  task automatic enable_both();
+    enable(0, 1);
+    enable(1, 1);
   endtask
 
   // Place one descriptor and ring the doorbell, waiting for ring space
@@ -967,57 +960,38 @@ module tb_jq
     foreach (read_only[i]) begin
       logic [31:0] previous;
       reg_read(read_only[i], previous);
-      reg_write(read_only[i], ~previous);
-      expect_reg(read_only[i], previous, "read-only write");
+      write_expect(read_only[i], ~previous, previous, "read-only write");
     end
 
     // field masks
-    reg_write(12'h020, 32'hFFFF_FFFF);
-    expect_reg(12'h020, 32'hFFFF_FF80, "DEC_BASE_LO mask");
-    reg_write(12'h024, 32'hFFFF_FFFF);
-    expect_reg(12'h024, 32'h0000_FFFF, "DEC_BASE_HI mask");
-    reg_write(12'h060, 32'hFFFF_FFFF);
-    expect_reg(12'h060, 32'hFFFF_FFE0, "CPL_BASE_LO mask");
-    reg_write(12'h048, 32'h0000_000F);
-    expect_reg(12'h048, 15, "ENC_SIZE 15");
-    reg_write(12'h048, 0);
-    expect_reg(12'h048, 15, "ENC_SIZE 0 ignored");
-    reg_write(12'h048, 32'h0000_0030);
-    expect_reg(12'h048, 15, "ENC_SIZE field 0 ignored");
-    reg_write(12'h084, 32'hFFFF_FFFF);
-    expect_reg(12'h084, 32'hF, "IRQ_MASK mask");
-    reg_write(12'h088, 32'hFFFF_FFFF);
-    expect_reg(12'h088, 32'hFFFF, "COAL_COUNT mask");
-    reg_write(12'h08C, 32'hFFFF_FFFF);
-    expect_reg(12'h08C, 32'hFF_FFFF, "COAL_TIMEOUT mask");
+    write_expect(12'h020, 32'hFFFF_FFFF, 32'hFFFF_FF80, "DEC_BASE_LO mask");
+    write_expect(12'h024, 32'hFFFF_FFFF, 32'h0000_FFFF, "DEC_BASE_HI mask");
+    write_expect(12'h060, 32'hFFFF_FFFF, 32'hFFFF_FFE0, "CPL_BASE_LO mask");
+    write_expect(12'h048, 32'h0000_000F, 15, "ENC_SIZE 15");
+    write_expect(12'h048, 0, 15, "ENC_SIZE 0 ignored");
+    write_expect(12'h048, 32'h0000_0030, 15, "ENC_SIZE field 0 ignored");
+    write_expect(12'h084, 32'hFFFF_FFFF, 32'hF, "IRQ_MASK mask");
+    write_expect(12'h088, 32'hFFFF_FFFF, 32'hFFFF, "COAL_COUNT mask");
+    write_expect(12'h08C, 32'hFFFF_FFFF, 32'hFF_FFFF, "COAL_TIMEOUT mask");
     reg_write(12'h084, 0);
     reg_write(12'h088, 1);
     reg_write(12'h08C, 0);
 
     // byte strobes
     reg_write(12'h040, 32'h0000_0000);
-    reg_write(12'h040, 32'hAABB_CCDD, 4'b0010);
-    expect_reg(12'h040, 32'h0000_CC00, "strobe byte 1");
-    reg_write(12'h040, 32'h1122_3344, 4'b1000);
-    expect_reg(12'h040, 32'h1100_CC00, "strobe byte 3");
-    reg_write(12'h040, 32'hFFFF_FFFF, 4'b0000);
-    expect_reg(12'h040, 32'h1100_CC00, "no strobes");
+    write_expect(12'h040, 32'hAABB_CCDD, 32'h0000_CC00, "strobe byte 1", 4'b0010);
+    write_expect(12'h040, 32'h1122_3344, 32'h1100_CC00, "strobe byte 3", 4'b1000);
+    write_expect(12'h040, 32'hFFFF_FFFF, 32'h1100_CC00, "no strobes", 4'b0000);
 
     // producer index limits and BAD_DB
     reg_write(12'h048, 3);
-    reg_write(12'h050, 7);
-    expect_reg(12'h050, 7, "PROD at size - 1");
-    reg_write(12'h050, 8);
-    expect_reg(12'h050, 7, "PROD at size ignored");
+    write_expect(12'h050, 7, 7, "PROD at size - 1");
+    write_expect(12'h050, 8, 7, "PROD at size ignored");
     expect_reg(12'h04C, 32'h100, "BAD_DB set");
-    reg_write(12'h04C, 32'h0);
-    expect_reg(12'h04C, 32'h100, "BAD_DB kept by a zero write");
-    reg_write(12'h04C, 32'h100);
-    expect_reg(12'h04C, 32'h0, "BAD_DB cleared");
-    reg_write(12'h050, 32'h0001_0003);
-    expect_reg(12'h050, 3, "PROD upper bits ignored");
-    reg_write(12'h050, 32'h0000_0102, 4'b0001);
-    expect_reg(12'h050, 2, "PROD byte strobe");
+    write_expect(12'h04C, 32'h0, 32'h100, "BAD_DB kept by a zero write");
+    write_expect(12'h04C, 32'h100, 32'h0, "BAD_DB cleared");
+    write_expect(12'h050, 32'h0001_0003, 3, "PROD upper bits ignored");
+    write_expect(12'h050, 32'h0000_0102, 2, "PROD byte strobe", 4'b0001);
 
     // an accepted base or size write zeroes the indexes
     reg_write(12'h040, 32'h0000_1000);
@@ -1025,27 +999,20 @@ module tb_jq
 
     // configuration is locked while enabled, PROD is not
     reg_write(12'h04C, 1);
-    reg_write(12'h040, 32'h0000_2000);
-    expect_reg(12'h040, 32'h0000_1000, "BASE locked while enabled");
-    reg_write(12'h048, 5);
-    expect_reg(12'h048, 3, "SIZE locked while enabled");
-    reg_write(12'h060, 32'h0000_0100);
-    expect_reg(12'h060, 32'hFFFF_FFE0, "CPL_BASE locked while a ring is enabled");
+    write_expect(12'h040, 32'h0000_2000, 32'h0000_1000, "BASE locked while enabled");
+    write_expect(12'h048, 5, 3, "SIZE locked while enabled");
+    write_expect(12'h060, 32'h0000_0100, 32'hFFFF_FFE0, "CPL_BASE locked while a ring is enabled");
     reg_write(12'h04C, 0);
 
     // completion ring consumer limits
     reg_write(12'h068, 2);
-    reg_write(12'h074, 3);
-    expect_reg(12'h074, 0, "CPL_CONS beyond CPL_PROD ignored");
-    reg_write(12'h074, 4);
-    expect_reg(12'h074, 0, "CPL_CONS at size ignored");
+    write_expect(12'h074, 3, 0, "CPL_CONS beyond CPL_PROD ignored");
+    write_expect(12'h074, 4, 0, "CPL_CONS at size ignored");
 
     // IRQ_STATUS and CPL_ERR hold nothing once the ring is empty again
     reg_write(12'h074, 0);
-    reg_write(12'h080, 32'hF);
-    expect_reg(12'h080, 0, "IRQ_STATUS clear");
-    reg_write(12'h090, 32'h1);
-    expect_reg(12'h090, 0, "CPL_ERR clear");
+    write_expect(12'h080, 32'hF, 0, "IRQ_STATUS clear");
+    write_expect(12'h090, 32'h1, 0, "CPL_ERR clear");
   endtask
 
   task automatic configure_rings(input int dec_log2, input int enc_log2, input int cpl_log2);
@@ -1062,8 +1029,7 @@ module tb_jq
 
   task automatic test_traffic(input int jobs);
     configure_rings(3, 2, 3);
-    enable(0, 1);
-    enable(1, 1);
+    enable_both();
     for (int n = 0; n < jobs; n++) begin
       automatic int ring = $urandom_range(0, 1);
       automatic int pick = $urandom_range(0, 9);
@@ -1102,8 +1068,7 @@ module tb_jq
     int base;
     configure_rings(3, 3, 4);
     hold_encoder = 1;
-    enable(0, 1);
-    enable(1, 1);
+    enable_both();
     base = records_by_ring[0];
     submit(1, legal_job(1));
     submit(1, legal_job(1));
@@ -1117,8 +1082,7 @@ module tb_jq
   // The completion ring keeps one slot empty and stalls behind it
   task automatic test_ring_full();
     configure_rings(3, 3, 2);
-    enable(0, 1);
-    enable(1, 1);
+    enable_both();
     for (int n = 0; n < 6; n++) submit(n % 2, legal_job(n % 2));
     wait_cycles(3000);
     expect_reg(12'h070, 3, "CPL_PROD stops at size - 1");
@@ -1139,9 +1103,7 @@ module tb_jq
     submit(0, legal_job(0));
     wait (last_err_cycle > last_ok_cycle && cpl_fail_plan.size() == 0);
     wait_cycles(4);
-    if (irq_rise_cycle != last_err_cycle + 2) begin
-      fail($sformatf("CPL_WRITE interrupt after %0d cycles", irq_rise_cycle - last_err_cycle));
-    end
+    expect_irq_rise(last_err_cycle, 2, "CPL_WRITE");
     expect_reg(12'h090, 32'h21, "CPL_ERR valid with SLVERR");
     expect_reg(12'h094, index, "CPL_ERR_INDEX");
     reg_read(12'h080, value);
@@ -1166,6 +1128,26 @@ module tb_jq
     reg_write(12'h084, 0);
   endtask
 
+  // Software consumes records up to a slot
+  task automatic consume_to(input int slot);
+    reg_write(12'h074, slot);
+    sw_cons = slot;
+  endtask
+
+  // Consume every record, then clear a cause that must no longer hold
+  task automatic acknowledge_cause(input logic [31:0] cause, input string what);
+    consume_to(cpl_prod);
+    write_expect(12'h080, cause, 32'h0, what);
+  endtask
+
+  function automatic void expect_irq_rise(int reference, int latency, string cause);
+    if (irq_rise_cycle != reference + latency) begin
+      fail($sformatf(
+           "%s interrupt after %0d cycles, expected %0d", cause, irq_rise_cycle - reference, latency
+           ));
+    end
+  endfunction
+
   task automatic test_interrupts();
     int base;
     configure_rings(3, 3, 4);
@@ -1184,15 +1166,9 @@ module tb_jq
     submit(0, legal_job(0));
     wait (records == base + 3);
     wait_cycles(5);
-    if (irq_rise_cycle != last_ok_cycle + 3) begin
-      fail($sformatf("COUNT interrupt after %0d cycles", irq_rise_cycle - last_ok_cycle));
-    end
-    reg_write(12'h080, 32'h1);
-    expect_reg(12'h080, 32'h1, "COUNT stays while it holds");
-    reg_write(12'h074, cpl_prod);
-    sw_cons = cpl_prod;
-    reg_write(12'h080, 32'h1);
-    expect_reg(12'h080, 32'h0, "COUNT cleared");
+    expect_irq_rise(last_ok_cycle, 3, "COUNT");
+    write_expect(12'h080, 32'h1, 32'h1, "COUNT stays while it holds");
+    acknowledge_cause(32'h1, "COUNT cleared");
     wait_cycles(3);
     if (irq) fail("irq still set after COUNT cleared");
 
@@ -1202,8 +1178,7 @@ module tb_jq
     wait (records == base + 4);
     wait_cycles(20);
     if (irq) fail("COUNT interrupt with COAL_COUNT 0");
-    reg_write(12'h074, cpl_prod);
-    sw_cons = cpl_prod;
+    consume_to(cpl_prod);
 
     // TIMER
     reg_write(12'h08C, 100);
@@ -1211,28 +1186,21 @@ module tb_jq
     submit(0, legal_job(0));
     wait (records == base + 5);
     wait_cycles(110);
-    if (irq_rise_cycle != last_ok_cycle + 100 + 3) begin
-      fail($sformatf("TIMER interrupt after %0d cycles", irq_rise_cycle - last_ok_cycle));
-    end
+    expect_irq_rise(last_ok_cycle, 100 + 3, "TIMER");
     expect_reg(12'h080, 32'h2, "TIMER set");
-    reg_write(12'h074, cpl_prod);
-    sw_cons = cpl_prod;
-    reg_write(12'h080, 32'h2);
-    expect_reg(12'h080, 32'h0, "TIMER cleared");
+    acknowledge_cause(32'h2, "TIMER cleared");
 
     // a CPL_CONS write restarts the age
     submit(0, legal_job(0));
     submit(0, legal_job(0));
     wait (records == base + 7);
-    reg_write(12'h074, (cpl_prod + 15) % 16);
-    sw_cons = (cpl_prod + 15) % 16;
+    consume_to((cpl_prod + 15) % 16);
     reg_write(12'h080, 32'h2);
     wait_cycles(50);
     expect_reg(12'h080, 32'h0, "TIMER restarted by CPL_CONS");
     wait_cycles(80);
     expect_reg(12'h080, 32'h2, "TIMER after restart");
-    reg_write(12'h074, cpl_prod);
-    sw_cons = cpl_prod;
+    consume_to(cpl_prod);
     reg_write(12'h080, 32'h2);
     reg_write(12'h08C, 0);
 
@@ -1242,27 +1210,18 @@ module tb_jq
     submit(0, bad_job(0));
     wait (records == base + 8);
     wait_cycles(5);
-    if (irq_rise_cycle != last_ok_cycle + 3) begin
-      fail($sformatf("ERROR interrupt after %0d cycles", irq_rise_cycle - last_ok_cycle));
-    end
+    expect_irq_rise(last_ok_cycle, 3, "ERROR");
     submit(0, legal_job(0));
     wait (records == base + 9);
-    reg_write(12'h074, cpl_prod);
-    sw_cons = cpl_prod;
-    reg_write(12'h080, 32'h4);
-    expect_reg(12'h080, 32'h0, "ERROR cleared once consumed");
+    acknowledge_cause(32'h4, "ERROR cleared once consumed");
 
     // a pending error survives a W1C while unconsumed
     submit(0, legal_job(0));
     submit(0, bad_job(0));
     wait (records == base + 11);
     reg_write(12'h074, (cpl_prod + 15) % 16);
-    reg_write(12'h080, 32'h4);
-    expect_reg(12'h080, 32'h4, "ERROR kept while pending");
-    reg_write(12'h074, cpl_prod);
-    sw_cons = cpl_prod;
-    reg_write(12'h080, 32'h4);
-    expect_reg(12'h080, 32'h0, "ERROR cleared");
+    write_expect(12'h080, 32'h4, 32'h4, "ERROR kept while pending");
+    acknowledge_cause(32'h4, "ERROR cleared");
     reg_write(12'h084, 0);
     reg_write(12'h088, 1);
     drain("interrupts");
@@ -1295,28 +1254,37 @@ module tb_jq
     while (submitted[ring].size() > kept) void'(submitted[ring].pop_back());
   endtask
 
+  // The decode ring is filled behind a held decoder with slow reads, and
+  // ENABLE is cleared once a read is in flight
+  task automatic disable_during_reads(input int dec_log2, input int jobs, input int read_delay);
+    configure_rings(dec_log2, 3, 6);
+    hold_decoder     = 1;
+    fetch_wait_extra = read_delay;
+    enable(0, 1);
+    for (int n = 0; n < jobs; n++) submit(0, legal_job(0), 0, n == jobs - 1);
+    wait (rd_queue.size() != 0);
+    enable(0, 0);
+  endtask
+
+  // Reads run out and CONS is taken as the end of the consumed jobs
+  task automatic settle_disabled(output int cons);
+    fetch_wait_extra = 0;
+    wait_quiet(0);
+    forget_from_cons(0, cons);
+  endtask
+
   // ENABLE cleared with a full queue and reads in flight. BASE waits for
   // ACTIVE, queued jobs complete with their old indexes, and descriptors from
   // CONS on are never consumed.
   task automatic test_disable_prefetched();
     int cons;
     int left;
-    configure_rings(5, 3, 6);
-    hold_decoder     = 1;
-    fetch_wait_extra = 300;
-    enable(0, 1);
-    for (int n = 0; n < 28; n++) submit(0, legal_job(0), 0, n == 27);
-    wait (rd_queue.size() != 0);
-    enable(0, 0);
+    disable_during_reads(5, 28, 300);
     expect_reg(ring_reg(0, 'h0C), 32'h0001_0000, "ACTIVE with a read in flight");
-    reg_write(12'h020, MOVED_BASE[31:0]);
-    expect_reg(12'h020, DEC_BASE[31:0], "BASE ignored while ACTIVE");
-    reg_write(12'h028, 4);
-    expect_reg(12'h028, 5, "SIZE ignored while ACTIVE");
+    write_expect(12'h020, MOVED_BASE[31:0], DEC_BASE[31:0], "BASE ignored while ACTIVE");
+    write_expect(12'h028, 4, 5, "SIZE ignored while ACTIVE");
     expect_reg(12'h030, 28, "PROD kept while ACTIVE");
-    fetch_wait_extra = 0;
-    wait_quiet(0);
-    forget_from_cons(0, cons);
+    settle_disabled(cons);
     left = 28 - cons;
     if (left == 0) fail("every descriptor was read, so none was left behind");
 
@@ -1340,21 +1308,11 @@ module tb_jq
   // A smaller ring after a resize, with the old ring's jobs still queued
   task automatic test_resize_prefetched();
     int cons;
-    configure_rings(4, 3, 6);
-    hold_decoder     = 1;
-    fetch_wait_extra = 200;
-    enable(0, 1);
-    for (int n = 0; n < 15; n++) submit(0, legal_job(0), 0, n == 14);
-    wait (rd_queue.size() != 0);
-    enable(0, 0);
-    reg_write(12'h028, 2);
-    expect_reg(12'h028, 4, "SIZE ignored while ACTIVE");
-    fetch_wait_extra = 0;
-    wait_quiet(0);
-    forget_from_cons(0, cons);
+    disable_during_reads(4, 15, 200);
+    write_expect(12'h028, 2, 4, "SIZE ignored while ACTIVE");
+    settle_disabled(cons);
     if (cons != 15) fail($sformatf("CONS %0d, all 15 fit in the queue and checkers", cons));
-    reg_write(12'h028, 2);
-    expect_reg(12'h028, 2, "SIZE accepted once quiet");
+    write_expect(12'h028, 2, 2, "SIZE accepted once quiet");
     expect_reg(12'h034, 0, "CONS zeroed by SIZE");
     ring_size[0] = 2;
     tb_prod[0]   = 0;
@@ -1366,6 +1324,34 @@ module tb_jq
     drain("resized ring");
   endtask
 
+  task automatic clear_read_log(input int ring);
+    rd_log_first[ring].delete();
+    rd_log_count[ring].delete();
+  endtask
+
+  // Descriptor reads of a ring since its log was cleared, first and count
+  task automatic expect_reads(input int ring, input int want_first[], input int want_count[],
+                              input string what);
+    if (rd_log_first[ring].size() != want_first.size()) begin
+      fail($sformatf(
+           "%0d reads %s, expected %0d", rd_log_first[ring].size(), what, want_first.size()));
+      return;
+    end
+    foreach (want_first[i]) begin
+      if (rd_log_first[ring][i] != want_first[i] || rd_log_count[ring][i] != want_count[i]) begin
+        fail($sformatf(
+             "read %0d %s covers %0d from %0d, expected %0d from %0d",
+             i,
+             what,
+             rd_log_count[ring][i],
+             rd_log_first[ring][i],
+             want_count[i],
+             want_first[i]
+             ));
+      end
+    end
+  endtask
+
   // A read stops at the ring end and the next one starts at index 0
   task automatic test_prefetch_wrap();
     int want_first[] = '{5, 0};
@@ -1374,26 +1360,10 @@ module tb_jq
     enable(0, 1);
     for (int n = 0; n < 5; n++) submit(0, legal_job(0));
     drain("wrap setup");
-    rd_log_first[0].delete();
-    rd_log_count[0].delete();
+    clear_read_log(0);
     for (int n = 0; n < 7; n++) submit(0, legal_job(0), 0, n == 6);
     drain("prefetch wrap");
-    if (rd_log_first[0].size() != 2) begin
-      fail($sformatf("%0d reads across the wrap, expected 2", rd_log_first[0].size()));
-    end else begin
-      foreach (want_first[i]) begin
-        if (rd_log_first[0][i] != want_first[i] || rd_log_count[0][i] != want_count[i]) begin
-          fail($sformatf(
-               "read %0d covers %0d from %0d, expected %0d from %0d",
-               i,
-               rd_log_count[0][i],
-               rd_log_first[0][i],
-               want_count[i],
-               want_first[i]
-               ));
-        end
-      end
-    end
+    expect_reads(0, want_first, want_count, "across the wrap");
   endtask
 
   // Producer index written in steps while reads are in flight
@@ -1403,8 +1373,7 @@ module tb_jq
     configure_rings(4, 3, 5);
     fetch_wait_extra = 300;
     enable(0, 1);
-    rd_log_first[0].delete();
-    rd_log_count[0].delete();
+    clear_read_log(0);
     for (int n = 0; n < 6; n++) submit(0, legal_job(0), 0, 0);
     reg_write(ring_reg(0, 'h10), 1);
     wait (rd_queue.size() != 0);
@@ -1432,8 +1401,7 @@ module tb_jq
     inject_dma_errors = 0;
     fetch_wait_extra  = 150;
     enable(0, 1);
-    rd_log_first[0].delete();
-    rd_log_count[0].delete();
+    clear_read_log(0);
     for (int n = 0; n < 12; n++) begin
       automatic int resp = (n == 3) ? 2 : (n == 5) ? 3 : 0;
       submit(0, legal_job(0), resp, n == 11, (n == 3) ? 1 : 0);
@@ -1441,22 +1409,7 @@ module tb_jq
     drain("fetch error in a read");
     fetch_wait_extra  = 0;
     inject_dma_errors = 1;
-    if (rd_log_first[0].size() != want_first.size()) begin
-      fail($sformatf("%0d reads, expected %0d", rd_log_first[0].size(), want_first.size()));
-    end else begin
-      foreach (want_first[i]) begin
-        if (rd_log_first[0][i] != want_first[i] || rd_log_count[0][i] != want_count[i]) begin
-          fail($sformatf(
-               "read %0d covers %0d from %0d, expected %0d from %0d",
-               i,
-               rd_log_count[0][i],
-               rd_log_first[0][i],
-               want_count[i],
-               want_first[i]
-               ));
-        end
-      end
-    end
+    expect_reads(0, want_first, want_count, "around the failed beats");
   endtask
 
   // The completion ring fills while its first record is still in flight
@@ -1464,8 +1417,7 @@ module tb_jq
     configure_rings(3, 3, 2);
     wr_wait_extra   = 150;
     fast_downstream = 1;
-    enable(0, 1);
-    enable(1, 1);
+    enable_both();
     for (int n = 0; n < 12; n++) submit(n % 2, legal_job(n % 2), 0, 1);
     wait_cycles(2500);
     expect_reg(12'h070, 3, "CPL_PROD stops at size - 1");
@@ -1485,8 +1437,7 @@ module tb_jq
     configure_rings(3, 3, 4);
     wr_wait_extra   = 120;
     fast_downstream = 1;
-    enable(0, 1);
-    enable(1, 1);
+    enable_both();
     for (int n = 0; n < 40; n++) begin
       submit(n % 2, legal_job(n % 2), 0, 1);
       if (n % 8 == 7) service();
@@ -1511,8 +1462,7 @@ module tb_jq
     reg_write(12'h084, 32'h8);
     hold_decoder = 1;
     hold_encoder = 1;
-    enable(0, 1);
-    enable(1, 1);
+    enable_both();
     for (int n = 0; n < 20; n++) submit(n % 2, legal_job(n % 2), 0, n >= 18);
     wait_cycles(600);
     wr_max_open     = 0;
@@ -1536,8 +1486,7 @@ module tb_jq
 
     // records past CPL_PROD show the current phase, but CPL_CONS stays bounded
     service();
-    reg_write(12'h074, (wr_err_slot + 1) % 32);
-    expect_reg(12'h074, wr_err_slot, "CPL_CONS beyond CPL_PROD ignored");
+    write_expect(12'h074, (wr_err_slot + 1) % 32, wr_err_slot, "CPL_CONS beyond CPL_PROD ignored");
 
     wr_wait_extra = 0;
     reg_write(12'h090, 32'h1);
@@ -1549,32 +1498,47 @@ module tb_jq
              wr_max_open, wr_err_count);
   endtask
 
+  // Reset asserted for three cycles, with the model cleared
+  task automatic enter_reset();
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    clear_model();
+    records_by_ring = '{0, 0};
+  endtask
+
+  // Reset values, then jobs alternating between the rings
+  task automatic traffic_after_reset(input int dec_log2, input int enc_log2, input int cpl_log2,
+                                     input int jobs, input string what);
+    test_reset_values();
+    configure_rings(dec_log2, enc_log2, cpl_log2);
+    enable_both();
+    for (int n = 0; n < jobs; n++) submit(n % 2, legal_job(n % 2));
+    drain(what);
+    if (records_by_ring[0] != jobs / 2 || records_by_ring[1] != jobs / 2) begin
+      fail($sformatf(
+           "%s: %0d and %0d records, expected %0d on each ring",
+           what,
+           records_by_ring[0],
+           records_by_ring[1],
+           jobs / 2
+           ));
+    end
+  endtask
+
   // Reset with the prefetch queues, checkers and record buffer occupied
   task automatic test_reset_queues_full();
     configure_rings(5, 5, 5);
     hold_decoder  = 1;
     wr_wait_extra = 3000;
-    enable(0, 1);
-    enable(1, 1);
+    enable_both();
     for (int n = 0; n < 30; n++) submit(0, legal_job(0), 0, n == 29);
     for (int n = 0; n < 30; n++) submit(1, legal_job(1), 0, n == 29);
     wait_cycles(1500);
     expect_reg(12'h00C, 1, "BUSY before the reset");
-    rst_n <= 1'b0;
-    wait_cycles(3);
-    clear_model();
-    records_by_ring = '{0, 0};
+    enter_reset();
     rst_n <= 1'b1;
     @(posedge clk);
-    test_reset_values();
-    configure_rings(3, 3, 4);
-    enable(0, 1);
-    enable(1, 1);
-    for (int n = 0; n < 10; n++) submit(n % 2, legal_job(n % 2));
-    drain("after a reset with full queues");
-    if (records_by_ring[0] != 5 || records_by_ring[1] != 5) begin
-      fail("records after the reset with full queues");
-    end
+    traffic_after_reset(3, 3, 4, 10, "after a reset with full queues");
   endtask
 
   // CPL configuration is ignored while a job is held
@@ -1586,12 +1550,10 @@ module tb_jq
     wait (cpl_fail_plan.size() == 0);
     enable(0, 0);
     wait_cycles(50);
-    reg_write(12'h068, 6);
-    expect_reg(12'h068, 4, "CPL_SIZE locked while busy");
+    write_expect(12'h068, 6, 4, "CPL_SIZE locked while busy");
     reg_write(12'h090, 1);
     drain("cpl lock");
-    reg_write(12'h068, 5);
-    expect_reg(12'h068, 5, "CPL_SIZE accepted when idle");
+    write_expect(12'h068, 5, 5, "CPL_SIZE accepted when idle");
     expect_reg(12'h070, 0, "CPL_PROD zeroed");
     expect_reg(12'h074, 0, "CPL_CONS zeroed");
     cpl_size = 5;
@@ -1610,8 +1572,7 @@ module tb_jq
   task automatic test_reset_in_traffic();
     logic [31:0] value;
     configure_rings(3, 2, 3);
-    enable(0, 1);
-    enable(1, 1);
+    enable_both();
     for (int n = 0; n < 5; n++) begin
       submit(0, legal_job(0));
       submit(1, legal_job(1));
@@ -1631,10 +1592,7 @@ module tb_jq
     while (!arready) @(posedge clk);
     arvalid <= 1'b0;
 
-    rst_n   <= 1'b0;
-    wait_cycles(3);
-    clear_model();
-    records_by_ring = '{0, 0};
+    enter_reset();
 
     // read presented in the first cycle with rst_n high
     rst_n   <= 1'b1;
@@ -1668,13 +1626,7 @@ module tb_jq
     expect_reg(12'h020, 0, "hanging write address dropped");
     reg_write(12'h084, 0);
 
-    test_reset_values();
-    configure_rings(3, 2, 3);
-    enable(0, 1);
-    enable(1, 1);
-    for (int n = 0; n < 12; n++) submit(n % 2, legal_job(n % 2));
-    drain("after reset");
-    if (records_by_ring[0] != 6 || records_by_ring[1] != 6) fail("records after reset");
+    traffic_after_reset(3, 2, 3, 12, "after reset");
   endtask
 
   // ===========================================================================

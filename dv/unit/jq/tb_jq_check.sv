@@ -237,504 +237,215 @@ module tb_jq_check
   // ===========================================================================
   // Directed limits
   // ===========================================================================
+  // Each case edits the legal base job of its ring (base_decode or
+  // base_encode) and states the expected failing field, 0 when accepted
+  typedef struct {
+    int    ring;
+    int    field;
+    string edits;
+    string name;
+  } directed_t;
+
+  localparam int DEC = 0;
+  localparam int ENC = 1;
+
+  // verilog_format: off
+  directed_t directed_cases[] = '{
+      // OP
+      '{DEC,  0, "",                                      "op decode"},
+      '{DEC,  1, "op=0",                                  "op 0"},
+      '{DEC,  1, "op=2",                                  "op 2 on decode ring"},
+      '{DEC,  1, "op=15",                                 "op 15"},
+      '{ENC,  0, "",                                      "op encode"},
+      '{ENC,  1, "op=1",                                  "op 1 on encode ring"},
+      '{ENC,  1, "op=3",                                  "op 3 on encode ring"},
+
+      // K
+      '{DEC,  0, "legal_k=48",                            "k 48"},
+      '{DEC,  0, "legal_k=6144",                          "k 6144"},
+      '{DEC,  2, "legal_k=6144 k=6152",                   "k 6152"},
+      '{DEC,  2, "legal_k=6144 k=6145",                   "k 6145"},
+      '{DEC,  2, "k=32",                                  "k 32"},
+      '{DEC,  2, "k=39",                                  "k 39"},
+      '{DEC,  2, "legal_k=48 k=44",                       "k 44"},
+      '{DEC,  2, "k=8191",                                "k 8191"},
+      '{DEC,  2, "k=0",                                   "k 0"},
+
+      // WINDOWS
+      '{DEC,  0, "windows=0",                             "windows 0"},
+      '{DEC,  0, "windows=1",                             "windows 1"},
+      '{DEC,  0, "windows=2",                             "windows 2"},
+      '{DEC,  0, "windows=4",                             "windows 4"},
+      '{DEC,  3, "windows=8",                             "windows 8 at k 40"},
+      '{DEC,  0, "legal_k=48 windows=8",                  "windows 8 at k 48"},
+      '{DEC,  3, "windows=3",                             "windows 3"},
+      '{DEC,  3, "windows=5",                             "windows 5"},
+      '{DEC,  3, "windows=6",                             "windows 6"},
+      '{DEC,  3, "windows=7",                             "windows 7"},
+      '{DEC,  3, "windows=9",                             "windows 9"},
+      '{DEC,  3, "windows=15",                            "windows 15"},
+      '{ENC,  0, "windows=3",                             "windows ignored on encode"},
+
+      // MEMORY
+      '{DEC,  0, "memory=2 fb=0x7 ff=0x5",                "memory 2"},
+      '{DEC,  4, "memory=1 fb=0x3 ff=0x1",                "memory 1"},
+      '{DEC,  4, "memory=0",                              "memory 0"},
+
+      // POLY_FB
+      '{DEC,  0, "fb=0x9",                                "fb 9 m3"},
+      '{DEC,  0, "fb=0xF",                                "fb f m3"},
+      '{DEC,  5, "fb=0x8",                                "fb 8 m3"},
+      '{DEC,  5, "fb=0x1",                                "fb 1 m3"},
+      '{DEC,  0, "memory=2 ff=0x5 fb=0x5",                "fb 5 m2"},
+      '{DEC,  0, "memory=2 ff=0x5 fb=0x7",                "fb 7 m2"},
+      '{DEC,  5, "memory=2 ff=0x5 fb=0xD",                "fb d m2"},
+      '{DEC,  5, "memory=2 ff=0x5 fb=0x4",                "fb 4 m2"},
+      '{DEC,  5, "memory=2 ff=0x5 fb=0x3",                "fb 3 m2"},
+
+      // POLY_FF
+      '{DEC,  0, "ff=0x1",                                "ff 1 m3"},
+      '{DEC,  0, "ff=0xF",                                "ff f m3"},
+      '{DEC,  6, "ff=0x0",                                "ff 0 m3"},
+      '{DEC,  0, "memory=2 fb=0x7 ff=0x7",                "ff 7 m2"},
+      '{DEC,  6, "memory=2 fb=0x7 ff=0xF",                "ff f m2"},
+      '{DEC,  6, "memory=2 fb=0x7 ff=0x8",                "ff 8 m2"},
+      '{DEC,  6, "memory=2 fb=0x7 ff=0x0",                "ff 0 m2"},
+
+      // ILV_MODE, coefficients do not matter in table mode
+      '{DEC,  0, "ilv=1 f1=0 f2=8191",                    "table mode"},
+      '{ENC,  0, "ilv=1",                                 "table mode encode"},
+
+      // QPP
+      '{DEC,  0, "f1=39 f2=0",                            "f1 39 f2 0"},
+      '{DEC,  0, "f2=30",                                 "f2 30"},
+      '{DEC,  0, "f2=20",                                 "f2 20"},
+      '{DEC,  8, "f1=40",                                 "f1 40"},
+      '{DEC,  8, "f2=40",                                 "f2 40"},
+      '{DEC,  8, "f1=0",                                  "f1 0"},
+      '{DEC,  8, "f1=2",                                  "f1 2"},
+      '{DEC,  8, "f1=5",                                  "f1 5"},
+      '{DEC,  8, "f2=39",                                 "f2 39"},
+      '{DEC,  8, "f2=5",                                  "f2 5"},
+      '{DEC,  8, "f2=2",                                  "f2 2"},
+      '{DEC,  0, "legal_k=6144 f1=263 f2=480",            "k 6144 263 480"},
+      '{DEC,  8, "legal_k=6144 f1=263 f2=6143",           "k 6144 f2 6143"},
+      '{DEC,  8, "legal_k=6144 f1=263 f2=6144",           "k 6144 f2 6144"},
+      '{DEC,  0, "legal_k=6144 f2=480 f1=6143",           "k 6144 f1 6143"},
+      '{DEC,  8, "legal_k=6144 f2=480 f1=6144",           "k 6144 f1 6144"},
+      '{ENC,  8, "f1=2",                                  "f1 2 encode"},
+
+      // E
+      '{DEC,  0, "e=43",                                  "e 43"},
+      '{DEC,  9, "e=42",                                  "e 42"},
+      '{DEC,  0, "e=200",                                 "e 200"},
+      '{DEC,  9, "e=201",                                 "e 201"},
+      '{DEC,  0, "legal_k=152 e=160",                     "k 152 e 160"},
+      '{DEC,  9, "legal_k=152 e=159",                     "k 152 e 159"},
+      '{DEC,  0, "legal_k=6144 e=30720",                  "k 6144 e 30720"},
+      '{DEC,  9, "legal_k=6144 e=30721",                  "k 6144 e 30721"},
+      '{DEC,  0, "legal_k=6144 e=6468",                   "k 6144 e 6468"},
+      '{DEC,  9, "legal_k=6144 e=6467",                   "k 6144 e 6467"},
+      '{DEC,  9, "legal_k=6144 e=65535",                  "k 6144 e 65535"},
+      '{DEC,  9, "e=0",                                   "e 0"},
+
+      // K0
+      '{DEC,  0, "k0=131",                                "k0 131 m3"},
+      '{DEC, 10, "k0=132",                                "k0 132 m3"},
+      '{DEC,  0, "memory=2 fb=0x7 ff=0x5 k0=127",         "k0 127 m2"},
+      '{DEC, 10, "memory=2 fb=0x7 ff=0x5 k0=128",         "k0 128 m2"},
+      '{DEC,  0, "legal_k=6144 k0=18443",                 "k0 18443"},
+      '{DEC, 10, "legal_k=6144 k0=18444",                 "k0 18444"},
+      '{DEC, 10, "legal_k=6144 k0=32767",                 "k0 32767"},
+
+      // MASK
+      '{DEC,  0, "period=1 mask=1",                       "period 1"},
+      '{DEC, 11, "period=1 mask=0xFFFF_FFFE",             "period 1 bit 0 clear"},
+      '{DEC, 11, "period=0",                              "period 0"},
+      '{DEC,  0, "period=32 mask=0x8000_0000",            "period 32 top bit"},
+      '{DEC, 11, "period=33",                             "period 33"},
+      '{DEC, 11, "period=63",                             "period 63"},
+      '{DEC,  0, "period=5 mask=0x10",                    "period 5 bit 4"},
+      '{DEC, 11, "period=5 mask=0xFFFF_FFE0",             "period 5 bits above"},
+      '{DEC, 11, "mask=0",                                "mask 0"},
+
+      // HARQ_MODE
+      '{DEC,  0, "harq=1",                                "harq store"},
+      '{DEC,  0, "harq=2",                                "harq combine"},
+      '{DEC, 12, "harq=3",                                "harq 3"},
+      '{ENC,  0, "harq=3",                                "harq ignored on encode"},
+
+      // SOFT_OUT
+      '{DEC,  0, "soft_out=1",                            "soft out"},
+      '{ENC,  0, "soft_out=1 soft_addr=0xFFFF_0000_0000_0000", "soft ignored on encode"},
+
+      // IN_SHIFT (3-bit two's complement)
+      '{DEC,  0, "in_shift=3",                            "in shift 3"},
+      '{DEC,  0, "in_shift=5",                            "in shift -3"},
+      '{DEC,  0, "in_shift=7",                            "in shift -1"},
+      '{DEC, 14, "in_shift=4",                            "in shift -4"},
+      '{ENC,  0, "in_shift=4",                            "in shift ignored on encode"},
+
+      // HALF_LIMIT and MIN_HALF
+      '{DEC,  0, "half_limit=1 min_half=1",               "half limit 1"},
+      '{DEC, 15, "half_limit=0 min_half=0",               "half limit 0"},
+      '{DEC,  0, "half_limit=32",                         "half limit 32"},
+      '{DEC, 15, "half_limit=33",                         "half limit 33"},
+      '{DEC, 15, "half_limit=63",                         "half limit 63"},
+      '{DEC,  0, "min_half=16",                           "min half 16"},
+      '{DEC, 16, "min_half=17",                           "min half 17"},
+      '{DEC,  0, "min_half=0",                            "min half 0"},
+      '{DEC,  0, "half_limit=32 min_half=32",             "min half 32"},
+      '{DEC, 16, "half_limit=32 min_half=33",             "min half 33"},
+      '{ENC,  0, "half_limit=0",                          "half limit ignored on encode"},
+
+      // CRC (CRC_LEN < K always holds for legal K)
+      '{DEC,  0, "crc_len=24 crc_poly=0xFF_FFFF",         "crc 24"},
+      '{DEC, 17, "crc_len=25 crc_poly=0",                 "crc 25"},
+      '{DEC, 17, "crc_len=31 crc_poly=0",                 "crc 31"},
+      '{DEC,  0, "crc_len=8 crc_poly=0xFF",               "crc 8 poly ff"},
+      '{DEC, 17, "crc_len=8 crc_poly=0x100",              "crc 8 poly 100"},
+      '{DEC,  0, "crc_len=0 crc_poly=0",                  "crc off"},
+      '{DEC, 17, "crc_len=0 crc_poly=1",                  "crc off poly 1"},
+      '{DEC,  0, "crc_len=1 crc_poly=1",                  "crc 1"},
+
+      // SCALE
+      '{DEC,  0, "scale=16",                              "scale 16"},
+      '{DEC,  0, "scale=0",                               "scale 0"},
+      '{DEC, 18, "scale[0]=17",                           "scale[0] 17"},
+      '{DEC, 18, "scale[31]=17",                          "scale[31] 17"},
+      '{DEC, 18, "scale[13]=255",                         "scale[13] 255"},
+      '{ENC,  0, "scale[5]=200",                          "scale ignored on encode"},
+
+      // ADDR
+      '{DEC,  0, "in_addr=0xFFFF_FFFF_FFFF out_addr=0xFFFF_FFFF_FFFF", "addr 2^48-1"},
+      '{DEC, 19, "in_addr=0x1_0000_0000_0000",            "in addr bit 48"},
+      '{DEC, 19, "in_addr=0x8000_0000_0000_0000",         "in addr bit 63"},
+      '{DEC, 19, "out_addr=0x1_0000_0000_0000",           "out addr bit 48"},
+      '{DEC,  0, "harq_addr=0x1_0000_0000_0000",          "harq addr unused"},
+      '{DEC, 19, "harq_addr=0x1_0000_0000_0000 harq=1",   "harq addr used"},
+      '{DEC,  0, "table_addr=0x1_0000_0000_0000",         "table addr unused"},
+      '{DEC, 19, "table_addr=0x1_0000_0000_0000 ilv=1",   "table addr used"},
+      '{DEC,  0, "soft_addr=0x1_0000_0000_0000",          "soft addr unused"},
+      '{DEC, 19, "soft_addr=0x1_0000_0000_0000 soft_out=1", "soft addr used"},
+      '{ENC,  0, "harq=1 harq_addr=0x1_0000_0000_0000",   "harq addr ignored on encode"},
+      '{ENC, 19, "ilv=1 table_addr=0x100_0000_0000_0000", "table addr encode"},
+      '{ENC, 19, "out_addr=0x100_0000_0000_0000",         "out addr encode"},
+
+      // first failure wins
+      '{DEC,  2, "k=41 memory=0 e=0",                     "k before memory"},
+      '{DEC,  5, "fb=0 ff=0",                             "fb before ff"},
+      '{DEC,  8, "f1=2 e=0 crc_len=30",                   "qpp before e"},
+      '{DEC, 15, "half_limit=0 in_addr=0xFFFF_FFFF_FFFF_FFFF", "half limit before addr"},
+      '{DEC, 18, "scale[3]=99 in_addr=0xFFFF_FFFF_FFFF_FFFF", "scale before addr"}
+  };
+  // verilog_format: on
+
   task automatic directed();
-    fields_t f;
-    fields_t b;
-    int good_windows[] = '{0, 1, 2, 4};
-    int bad_windows[] = '{3, 5, 6, 7, 9, 15};
-
-    // OP
-    b = base_decode();
-    expect_case("op decode", b, 0, 0);
-    f = b;
-    f.op = 0;
-    expect_case("op 0", f, 0, 1);
-    f = b;
-    f.op = 2;
-    expect_case("op 2 on decode ring", f, 0, 1);
-    f = b;
-    f.op = 15;
-    expect_case("op 15", f, 0, 1);
-    f = base_encode();
-    expect_case("op encode", f, 1, 0);
-    f = base_encode();
-    f.op = 1;
-    expect_case("op 1 on encode ring", f, 1, 1);
-    f = base_encode();
-    f.op = 3;
-    expect_case("op 3 on encode ring", f, 1, 1);
-
-    // K
-    f = b;
-    set_k(f, 48);
-    expect_case("k 48", f, 0, 0);
-    f = b;
-    set_k(f, 6144);
-    expect_case("k 6144", f, 0, 0);
-    f = b;
-    set_k(f, 6144);
-    f.k = 6152;
-    expect_case("k 6152", f, 0, 2);
-    f = b;
-    set_k(f, 6144);
-    f.k = 6145;
-    expect_case("k 6145", f, 0, 2);
-    f   = b;
-    f.k = 32;
-    expect_case("k 32", f, 0, 2);
-    f   = b;
-    f.k = 39;
-    expect_case("k 39", f, 0, 2);
-    f = b;
-    set_k(f, 48);
-    f.k = 44;
-    expect_case("k 44", f, 0, 2);
-    f   = b;
-    f.k = 8191;
-    expect_case("k 8191", f, 0, 2);
-    f   = b;
-    f.k = 0;
-    expect_case("k 0", f, 0, 2);
-
-    // WINDOWS
-    foreach (good_windows[i]) begin
-      f = b;
-      f.windows = good_windows[i];
-      expect_case($sformatf("windows %0d", f.windows), f, 0, 0);
+    foreach (directed_cases[i]) begin
+      automatic fields_t f = (directed_cases[i].ring == DEC) ? base_decode() : base_encode();
+      edit(f, directed_cases[i].edits);
+      expect_case(directed_cases[i].name, f, directed_cases[i].ring, directed_cases[i].field);
     end
-    f = b;
-    f.windows = 8;
-    expect_case("windows 8 at k 40", f, 0, 3);
-    f = b;
-    set_k(f, 48);
-    f.windows = 8;
-    expect_case("windows 8 at k 48", f, 0, 0);
-    foreach (bad_windows[i]) begin
-      f = b;
-      f.windows = bad_windows[i];
-      expect_case($sformatf("windows %0d", f.windows), f, 0, 3);
-    end
-    f = base_encode();
-    f.windows = 3;
-    expect_case("windows ignored on encode", f, 1, 0);
-
-    // MEMORY
-    f = b;
-    f.memory = 2;
-    f.fb = 'h7;
-    f.ff = 'h5;
-    expect_case("memory 2", f, 0, 0);
-    f = b;
-    f.memory = 1;
-    f.fb = 'h3;
-    f.ff = 'h1;
-    expect_case("memory 1", f, 0, 4);
-    f = b;
-    f.memory = 0;
-    expect_case("memory 0", f, 0, 4);
-
-    // POLY_FB
-    f = b;
-    f.fb = 'h9;
-    expect_case("fb 9 m3", f, 0, 0);
-    f = b;
-    f.fb = 'hF;
-    expect_case("fb f m3", f, 0, 0);
-    f = b;
-    f.fb = 'h8;
-    expect_case("fb 8 m3", f, 0, 5);
-    f = b;
-    f.fb = 'h1;
-    expect_case("fb 1 m3", f, 0, 5);
-    f = b;
-    f.memory = 2;
-    f.ff = 'h5;
-    f.fb = 'h5;
-    expect_case("fb 5 m2", f, 0, 0);
-    f.fb = 'h7;
-    expect_case("fb 7 m2", f, 0, 0);
-    f.fb = 'hD;
-    expect_case("fb d m2", f, 0, 5);
-    f.fb = 'h4;
-    expect_case("fb 4 m2", f, 0, 5);
-    f.fb = 'h3;
-    expect_case("fb 3 m2", f, 0, 5);
-
-    // POLY_FF
-    f = b;
-    f.ff = 'h1;
-    expect_case("ff 1 m3", f, 0, 0);
-    f = b;
-    f.ff = 'hF;
-    expect_case("ff f m3", f, 0, 0);
-    f = b;
-    f.ff = 'h0;
-    expect_case("ff 0 m3", f, 0, 6);
-    f = b;
-    f.memory = 2;
-    f.fb = 'h7;
-    f.ff = 'h7;
-    expect_case("ff 7 m2", f, 0, 0);
-    f.ff = 'hF;
-    expect_case("ff f m2", f, 0, 6);
-    f.ff = 'h8;
-    expect_case("ff 8 m2", f, 0, 6);
-    f.ff = 'h0;
-    expect_case("ff 0 m2", f, 0, 6);
-
-    // ILV_MODE, coefficients do not matter in table mode
-    f = b;
-    f.ilv = 1;
-    f.f1 = 0;
-    f.f2 = 8191;
-    expect_case("table mode", f, 0, 0);
-    f = base_encode();
-    f.ilv = 1;
-    expect_case("table mode encode", f, 1, 0);
-
-    // QPP
-    f = b;
-    f.f1 = 39;
-    f.f2 = 0;
-    expect_case("f1 39 f2 0", f, 0, 0);
-    f = b;
-    f.f2 = 30;
-    expect_case("f2 30", f, 0, 0);
-    f = b;
-    f.f2 = 20;
-    expect_case("f2 20", f, 0, 0);
-    f = b;
-    f.f1 = 40;
-    expect_case("f1 40", f, 0, 8);
-    f = b;
-    f.f2 = 40;
-    expect_case("f2 40", f, 0, 8);
-    f = b;
-    f.f1 = 0;
-    expect_case("f1 0", f, 0, 8);
-    f = b;
-    f.f1 = 2;
-    expect_case("f1 2", f, 0, 8);
-    f = b;
-    f.f1 = 5;
-    expect_case("f1 5", f, 0, 8);
-    f = b;
-    f.f2 = 39;
-    expect_case("f2 39", f, 0, 8);
-    f = b;
-    f.f2 = 5;
-    expect_case("f2 5", f, 0, 8);
-    f = b;
-    f.f2 = 2;
-    expect_case("f2 2", f, 0, 8);
-    f = b;
-    set_k(f, 6144);
-    f.f1 = 263;
-    f.f2 = 480;
-    expect_case("k 6144 263 480", f, 0, 0);
-    f.f2 = 6143;
-    expect_case("k 6144 f2 6143", f, 0, 8);
-    f.f2 = 6144;
-    expect_case("k 6144 f2 6144", f, 0, 8);
-    f.f2 = 480;
-    f.f1 = 6143;
-    expect_case("k 6144 f1 6143", f, 0, 0);
-    f.f1 = 6144;
-    expect_case("k 6144 f1 6144", f, 0, 8);
-    f = base_encode();
-    f.f1 = 2;
-    expect_case("f1 2 encode", f, 1, 8);
-
-    // E
-    f   = b;
-    f.e = 43;
-    expect_case("e 43", f, 0, 0);
-    f   = b;
-    f.e = 42;
-    expect_case("e 42", f, 0, 9);
-    f   = b;
-    f.e = 200;
-    expect_case("e 200", f, 0, 0);
-    f   = b;
-    f.e = 201;
-    expect_case("e 201", f, 0, 9);
-    f = b;
-    set_k(f, 152);
-    f.e = 160;
-    expect_case("k 152 e 160", f, 0, 0);
-    f.e = 159;
-    expect_case("k 152 e 159", f, 0, 9);
-    f = b;
-    set_k(f, 6144);
-    f.e = 30720;
-    expect_case("k 6144 e 30720", f, 0, 0);
-    f.e = 30721;
-    expect_case("k 6144 e 30721", f, 0, 9);
-    f.e = 6468;
-    expect_case("k 6144 e 6468", f, 0, 0);
-    f.e = 6467;
-    expect_case("k 6144 e 6467", f, 0, 9);
-    f.e = 65535;
-    expect_case("k 6144 e 65535", f, 0, 9);
-    f   = b;
-    f.e = 0;
-    expect_case("e 0", f, 0, 9);
-
-    // K0
-    f = b;
-    f.k0 = 131;
-    expect_case("k0 131 m3", f, 0, 0);
-    f = b;
-    f.k0 = 132;
-    expect_case("k0 132 m3", f, 0, 10);
-    f = b;
-    f.memory = 2;
-    f.fb = 'h7;
-    f.ff = 'h5;
-    f.k0 = 127;
-    expect_case("k0 127 m2", f, 0, 0);
-    f.k0 = 128;
-    expect_case("k0 128 m2", f, 0, 10);
-    f = b;
-    set_k(f, 6144);
-    f.k0 = 18443;
-    expect_case("k0 18443", f, 0, 0);
-    f.k0 = 18444;
-    expect_case("k0 18444", f, 0, 10);
-    f.k0 = 32767;
-    expect_case("k0 32767", f, 0, 10);
-
-    // MASK
-    f = b;
-    f.period = 1;
-    f.mask = 1;
-    expect_case("period 1", f, 0, 0);
-    f = b;
-    f.period = 1;
-    f.mask = 32'hFFFF_FFFE;
-    expect_case("period 1 bit 0 clear", f, 0, 11);
-    f = b;
-    f.period = 0;
-    expect_case("period 0", f, 0, 11);
-    f = b;
-    f.period = 32;
-    f.mask = 32'h8000_0000;
-    expect_case("period 32 top bit", f, 0, 0);
-    f = b;
-    f.period = 33;
-    expect_case("period 33", f, 0, 11);
-    f = b;
-    f.period = 63;
-    expect_case("period 63", f, 0, 11);
-    f = b;
-    f.period = 5;
-    f.mask = 32'h10;
-    expect_case("period 5 bit 4", f, 0, 0);
-    f = b;
-    f.period = 5;
-    f.mask = 32'hFFFF_FFE0;
-    expect_case("period 5 bits above", f, 0, 11);
-    f = b;
-    f.mask = 0;
-    expect_case("mask 0", f, 0, 11);
-
-    // HARQ_MODE
-    f = b;
-    f.harq = 1;
-    expect_case("harq store", f, 0, 0);
-    f = b;
-    f.harq = 2;
-    expect_case("harq combine", f, 0, 0);
-    f = b;
-    f.harq = 3;
-    expect_case("harq 3", f, 0, 12);
-    f = base_encode();
-    f.harq = 3;
-    expect_case("harq ignored on encode", f, 1, 0);
-
-    // SOFT_OUT
-    f = b;
-    f.soft_out = 1;
-    expect_case("soft out", f, 0, 0);
-    f = base_encode();
-    f.soft_out = 1;
-    f.soft_addr = 64'hFFFF_0000_0000_0000;
-    expect_case("soft ignored on encode", f, 1, 0);
-
-    // IN_SHIFT (3-bit two's complement)
-    f = b;
-    f.in_shift = 3;
-    expect_case("in shift 3", f, 0, 0);
-    f = b;
-    f.in_shift = 5;
-    expect_case("in shift -3", f, 0, 0);
-    f = b;
-    f.in_shift = 7;
-    expect_case("in shift -1", f, 0, 0);
-    f = b;
-    f.in_shift = 4;
-    expect_case("in shift -4", f, 0, 14);
-    f = base_encode();
-    f.in_shift = 4;
-    expect_case("in shift ignored on encode", f, 1, 0);
-
-    // HALF_LIMIT and MIN_HALF
-    f = b;
-    f.half_limit = 1;
-    f.min_half = 1;
-    expect_case("half limit 1", f, 0, 0);
-    f = b;
-    f.half_limit = 0;
-    f.min_half = 0;
-    expect_case("half limit 0", f, 0, 15);
-    f = b;
-    f.half_limit = 32;
-    expect_case("half limit 32", f, 0, 0);
-    f = b;
-    f.half_limit = 33;
-    expect_case("half limit 33", f, 0, 15);
-    f = b;
-    f.half_limit = 63;
-    expect_case("half limit 63", f, 0, 15);
-    f = b;
-    f.min_half = 16;
-    expect_case("min half 16", f, 0, 0);
-    f = b;
-    f.min_half = 17;
-    expect_case("min half 17", f, 0, 16);
-    f = b;
-    f.min_half = 0;
-    expect_case("min half 0", f, 0, 0);
-    f = b;
-    f.half_limit = 32;
-    f.min_half = 32;
-    expect_case("min half 32", f, 0, 0);
-    f = b;
-    f.half_limit = 32;
-    f.min_half = 33;
-    expect_case("min half 33", f, 0, 16);
-    f = base_encode();
-    f.half_limit = 0;
-    expect_case("half limit ignored on encode", f, 1, 0);
-
-    // CRC (CRC_LEN < K always holds for legal K)
-    f = b;
-    f.crc_len = 24;
-    f.crc_poly = 'hFFFFFF;
-    expect_case("crc 24", f, 0, 0);
-    f = b;
-    f.crc_len = 25;
-    f.crc_poly = 0;
-    expect_case("crc 25", f, 0, 17);
-    f = b;
-    f.crc_len = 31;
-    f.crc_poly = 0;
-    expect_case("crc 31", f, 0, 17);
-    f = b;
-    f.crc_len = 8;
-    f.crc_poly = 'hFF;
-    expect_case("crc 8 poly ff", f, 0, 0);
-    f = b;
-    f.crc_len = 8;
-    f.crc_poly = 'h100;
-    expect_case("crc 8 poly 100", f, 0, 17);
-    f = b;
-    f.crc_len = 0;
-    f.crc_poly = 0;
-    expect_case("crc off", f, 0, 0);
-    f = b;
-    f.crc_len = 0;
-    f.crc_poly = 1;
-    expect_case("crc off poly 1", f, 0, 17);
-    f = b;
-    f.crc_len = 1;
-    f.crc_poly = 1;
-    expect_case("crc 1", f, 0, 0);
-
-    // SCALE
-    f = b;
-    for (int h = 0; h < 32; h++) f.scale[h] = 16;
-    expect_case("scale 16", f, 0, 0);
-    f = b;
-    for (int h = 0; h < 32; h++) f.scale[h] = 0;
-    expect_case("scale 0", f, 0, 0);
-    f = b;
-    f.scale[0] = 17;
-    expect_case("scale[0] 17", f, 0, 18);
-    f = b;
-    f.scale[31] = 17;
-    expect_case("scale[31] 17", f, 0, 18);
-    f = b;
-    f.scale[13] = 255;
-    expect_case("scale[13] 255", f, 0, 18);
-    f = base_encode();
-    f.scale[5] = 200;
-    expect_case("scale ignored on encode", f, 1, 0);
-
-    // ADDR
-    f = b;
-    f.in_addr = 64'h0000_FFFF_FFFF_FFFF;
-    f.out_addr = f.in_addr;
-    expect_case("addr 2^48-1", f, 0, 0);
-    f = b;
-    f.in_addr = 64'h0001_0000_0000_0000;
-    expect_case("in addr bit 48", f, 0, 19);
-    f = b;
-    f.in_addr = 64'h8000_0000_0000_0000;
-    expect_case("in addr bit 63", f, 0, 19);
-    f = b;
-    f.out_addr = 64'h0001_0000_0000_0000;
-    expect_case("out addr bit 48", f, 0, 19);
-    f = b;
-    f.harq_addr = 64'h0001_0000_0000_0000;
-    expect_case("harq addr unused", f, 0, 0);
-    f.harq = 1;
-    expect_case("harq addr used", f, 0, 19);
-    f = b;
-    f.table_addr = 64'h0001_0000_0000_0000;
-    expect_case("table addr unused", f, 0, 0);
-    f.ilv = 1;
-    expect_case("table addr used", f, 0, 19);
-    f = b;
-    f.soft_addr = 64'h0001_0000_0000_0000;
-    expect_case("soft addr unused", f, 0, 0);
-    f.soft_out = 1;
-    expect_case("soft addr used", f, 0, 19);
-    f = base_encode();
-    f.harq = 1;
-    f.harq_addr = 64'h0001_0000_0000_0000;
-    expect_case("harq addr ignored on encode", f, 1, 0);
-    f = base_encode();
-    f.ilv = 1;
-    f.table_addr = 64'h0100_0000_0000_0000;
-    expect_case("table addr encode", f, 1, 19);
-    f = base_encode();
-    f.out_addr = 64'h0100_0000_0000_0000;
-    expect_case("out addr encode", f, 1, 19);
-
-    // first failure wins
-    f = b;
-    f.k = 41;
-    f.memory = 0;
-    f.e = 0;
-    expect_case("k before memory", f, 0, 2);
-    f = b;
-    f.fb = 0;
-    f.ff = 0;
-    expect_case("fb before ff", f, 0, 5);
-    f = b;
-    f.f1 = 2;
-    f.e = 0;
-    f.crc_len = 30;
-    expect_case("qpp before e", f, 0, 8);
-    f = b;
-    f.half_limit = 0;
-    f.in_addr = '1;
-    expect_case("half limit before addr", f, 0, 15);
-    f = b;
-    f.scale[3] = 99;
-    f.in_addr = '1;
-    expect_case("scale before addr", f, 0, 18);
   endtask
 
   // ===========================================================================
