@@ -163,6 +163,7 @@ module tb_jq
   int         alternation_grace;
   int         fetch_wait_extra;
   bit         inject_dma_errors;
+  bit         force_dma_error   [2];
   bit         fast_downstream;
   bit         hold_encoder;
   bit         hold_decoder;
@@ -193,6 +194,7 @@ module tb_jq
     alternation_grace = 0;
     fetch_wait_extra  = 0;
     inject_dma_errors = 1;
+    force_dma_error   = '{0, 0};
     fast_downstream   = 0;
     hold_encoder      = 0;
     hold_decoder      = 0;
@@ -410,7 +412,8 @@ module tb_jq
     if (job.status == ST_OK) begin
       job.stats      = job_stats_t'($urandom);
       job.harq_state = harq_state_e'($urandom_range(0, 2));
-      if (inject_dma_errors && $urandom_range(0, 7) == 0) begin
+      if (force_dma_error[ring] || (inject_dma_errors && $urandom_range(0, 7) == 0)) begin
+        force_dma_error[ring] = 0;
         job.status    = ST_DMA_ERR;
         job.err_field = {2'b00, 2'($urandom_range(2, 3)), 4'($urandom_range(1, 11))};
       end
@@ -1131,7 +1134,8 @@ module tb_jq
   // Software consumes records up to a slot
   task automatic consume_to(input int slot);
     reg_write(12'h074, slot);
-    sw_cons = slot;
+    sw_cons         = slot;
+    cpl_cons_newest = slot;
   endtask
 
   // Consume every record, then clear a cause that must no longer hold
@@ -1225,6 +1229,86 @@ module tb_jq
     reg_write(12'h084, 0);
     reg_write(12'h088, 1);
     drain("interrupts");
+    inject_dma_errors = 1;
+  endtask
+
+  typedef enum {
+    BAD_FIELD,
+    UNSUPPORTED,
+    FETCH_ERR,
+    DMA_ERR
+  } error_kind_e;
+
+  // ERROR follows every status other than OK at the latency of section 6,
+  // and clears once no such record is pending, also when a later record
+  // takes the slot of the error record
+  task automatic test_error_causes();
+    int error_slot;
+    int size;
+    int base;
+    int checked = 0;
+    configure_rings(3, 3, 2);
+    inject_dma_errors = 0;
+    reg_write(12'h088, 0);
+    reg_write(12'h084, 32'h4);
+    enable_both();
+
+    for (int ring = 0; ring < 2; ring++) begin
+      for (int kind_number = BAD_FIELD; kind_number <= DMA_ERR; kind_number++) begin
+        automatic error_kind_e kind = error_kind_e'(kind_number);
+        automatic fields_t f = legal_job(ring);
+        automatic string what = $sformatf("ERROR on %s, ring %0d", kind.name(), ring);
+        // without the encoder every readable descriptor of ring 1 is UNSUPPORTED
+        if (ring == 1 && !ENCODER_EN && kind inside {BAD_FIELD, DMA_ERR}) continue;
+        base = records;
+        unique case (kind)
+          BAD_FIELD: submit(ring, bad_job(ring));
+          UNSUPPORTED: begin
+            // reachable only with an option left out
+            if (ring == 0 && TABLE_EN || ring == 1 && ENCODER_EN) continue;
+            f.ilv = 1;
+            submit(ring, f);
+          end
+          FETCH_ERR: submit(ring, f, 2);
+          default: begin
+            force_dma_error[ring] = 1;
+            submit(ring, f);
+          end
+        endcase
+        wait (records == base + 1);
+        wait_cycles(5);
+        expect_irq_rise(last_ok_cycle, 3, what);
+        expect_reg(12'h080, 32'h4, what);
+        acknowledge_cause(32'h4, $sformatf("%s cleared once consumed", what));
+        wait_cycles(3);
+        if (irq) fail($sformatf("%s: irq still set after ERROR cleared", what));
+        checked++;
+      end
+    end
+    $display("error records checked for ERROR: %0d", checked);
+    if (checked != 6) fail($sformatf("%0d error records checked, expected 6", checked));
+
+    // An OK record in the slot of a consumed error record is not an error
+    size = 1 << cpl_size;
+    base = records;
+    submit(0, bad_job(0));
+    wait (records == base + 1);
+    error_slot = (cpl_prod + size - 1) % size;
+    acknowledge_cause(32'h4, "ERROR cleared before the wrap");
+    for (int n = 0; n < size; n++) begin
+      base = records;
+      submit(0, legal_job(0));
+      wait (records == base + 1);
+      if (n < size - 1) consume_to(cpl_prod);
+    end
+    if ((cpl_prod + size - 1) % size != error_slot) fail("the wrap missed the error record's slot");
+    wait_cycles(5);
+    write_expect(12'h080, 32'h4, 32'h0, "ERROR with an OK record in the error record's slot");
+    wait_cycles(3);
+    if (irq) fail("irq set with no error record pending");
+    reg_write(12'h084, 0);
+    reg_write(12'h088, 1);
+    drain("error causes");
     inject_dma_errors = 1;
   endtask
 
@@ -1658,6 +1742,7 @@ module tb_jq
     test_ring_full();
     test_cpl_error();
     test_interrupts();
+    test_error_causes();
     test_disable_prefetched();
     test_resize_prefetched();
     test_prefetch_wrap();
