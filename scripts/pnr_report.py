@@ -52,22 +52,52 @@ def read_drc(path):
     return count
 
 
+STEP_LINE = re.compile(r"(\S+\.log):Elapsed time: (?:(\d+):)?(\d+):(\d+)(?:\.\d+)?\[h:\]min:sec\. "
+                       r"CPU time: user \S+ sys \S+ \(\d+%\)\. Peak memory: (\d+)KB\.$")
+TREE_LINE = re.compile(r"([0-9a-f]{7,40}(?:-modified)?)$")
+
+
+def read_steps(path):
+    seconds = 0
+    peak_kb = 0
+    for line in path.read_text().splitlines():
+        match = STEP_LINE.match(line)
+        if not match:
+            raise ValueError(f"{path}: unparsed line: {line!r}")
+        hours, minutes, secs = (int(v or 0) for v in match.group(2, 3, 4))
+        seconds += 3600 * hours + 60 * minutes + secs
+        peak_kb = max(peak_kb, int(match.group(5)))
+    if not seconds:
+        raise ValueError(f"{path}: no flow step")
+    return seconds, peak_kb
+
+
+def read_tree(path):
+    lines = path.read_text().splitlines()
+    if len(lines) != 1 or not TREE_LINE.match(lines[0]):
+        raise ValueError(f"{path}: unparsed tree line")
+    return lines[0]
+
+
 def main():
     if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py BUILD_DIR UNIT...")
-    build = Path(sys.argv[1])
+        sys.exit("usage: pnr_report.py SIGNOFF_DIR UNIT...")
+    kept = Path(sys.argv[1])
     failed = False
 
     # Table
     heading = ["unit", "cells", "nets", "routed", "drc"]
     heading += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
+    heading += ["tree", "h:mm", "peak GB"]
     print(f"{heading[0]:<22}" + "".join(f"{h:>10}" for h in heading[1:]))
     for unit in sys.argv[2:]:
-        reports = build / unit / "reports" / "asap7" / unit / "base"
+        reports = kept / unit
         try:
             cells = read_cells(reports / "synth_stat.txt")
             nets, routed, slack = read_signoff(reports / "signoff.rpt")
             drc = read_drc(reports / "5_route_drc.rpt")
+            seconds, peak_kb = read_steps(reports / "steps.txt")
+            tree = read_tree(reports / "tree.txt")
         except (OSError, ValueError) as error:
             print(f"{unit:<22}  FAIL {error}")
             failed = True
@@ -75,6 +105,7 @@ def main():
         figures = [unit, cells, nets, routed, drc]
         figures += [f"{slack[(check, corner)]:.1f}" for corner in CORNERS
                     for check in ("setup", "hold")]
+        figures += [tree, f"{seconds // 3600}:{seconds // 60 % 60:02d}", f"{peak_kb / 1048576:.1f}"]
         passed = routed == nets and drc == 0 and min(slack.values()) >= 0.0
         failed |= not passed
         print(f"{unit:<22}" + "".join(f"{str(f):>10}" for f in figures[1:]) +

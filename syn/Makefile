@@ -19,7 +19,7 @@ PNR_UNITS ?= ptd_csr_flat ptd_output_flat ptd_derm_bytes_flat ptd_enc_core_flat 
              ptd_encoder_body_flat ptd_agu_table_flat ptd_siso_engine ptd_perm_net_flat \
              ptd_llr_store_flat ptd_ext_store_flat
 
-.PHONY: synth floorplan pnr pnr-all timing units
+.PHONY: synth floorplan pnr pnr-all pnr-report keep keep-synth timing units
 
 # Synthesis followed by the setup summary at the slow corner and the unit
 # breakdown
@@ -46,9 +46,45 @@ pnr:
 # A unit that stops early leaves its reports missing, so the table fails
 pnr-all:
 	-for unit in $(PNR_UNITS); do \
-	  $(MAKE) pnr DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit); \
+	  $(MAKE) pnr keep DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit); \
 	done
-	../scripts/pnr_report.py $(abspath ../build/syn) $(PNR_UNITS)
+	$(MAKE) pnr-report
+
+# Table of the kept layouts, which fails on a unit without reports
+pnr-report:
+	../scripts/pnr_report.py signoff $(PNR_UNITS)
+
+# The sign-off reports of a finished layout are copied into the repository,
+# with the step times of the flow and the commit the layout was taken from,
+# because the flow's own work folder is not kept
+KEEP_DIR     = signoff/$(DESIGN_NAME)
+KEEP_REPORTS = $(WORK)/reports/asap7/$(DESIGN_NAME)/base
+KEEP_LOGS    = $(WORK)/logs/asap7/$(DESIGN_NAME)/base
+
+# Step times, the commit, and a check that no folder of this machine is kept
+define KEEP_TAIL
+cd $(KEEP_LOGS) && grep -H '^Elapsed time' *.log > $(abspath $(KEEP_DIR))/steps.txt
+git -C $(WORK) describe --always --abbrev=7 --dirty=-modified > $(KEEP_DIR)/tree.txt
+! grep -rlF -e '$(FLOW_HOME)' -e '$(abspath ..)' -e '$(WORK)' $(KEEP_DIR)
+endef
+
+keep:
+	test -s $(SIGNOFF_RPT)
+	rm -rf $(KEEP_DIR)
+	mkdir -p $(KEEP_DIR)
+	for report in synth_stat.txt signoff.rpt 5_route_drc.rpt; do \
+	  sed '/^Found gzip magic/d' $(KEEP_REPORTS)/$$report > $(KEEP_DIR)/$$report || exit 1; \
+	done
+	$(KEEP_TAIL)
+
+# The same for a synthesis with its slow-corner timing and unit breakdown
+keep-synth:
+	rm -rf $(KEEP_DIR)
+	mkdir -p $(KEEP_DIR)
+	for report in synth_stat.txt timing_1_synth.rpt units_1_synth.rpt; do \
+	  sed '/^Found gzip magic/d' $(KEEP_REPORTS)/$$report > $(KEEP_DIR)/$$report || exit 1; \
+	done
+	$(KEEP_TAIL)
 
 # Stage to time (1_synth, 2_1_floorplan or 3_place)
 TIMING_STAGE ?= 1_synth
