@@ -335,6 +335,80 @@ def fault_range(info, fault):
 
 
 # =============================================================================
+# Descriptor noise
+# =============================================================================
+
+# Reserved bits of a descriptor word, by byte offset
+RESERVED_BITS = {
+    0x04: 0x40E0_00F0, 0x08: 0xFFC8_EC00, 0x0C: 0xE000_E000, 0x10: 0x8000_0000,
+    0x18: 0xE040_C0C0, 0x1C: 0xFF00_0000,
+}
+RESERVED_BYTES = (0x48, 0x60)
+
+# Bits of every field outside the reserved ones, by field name
+FIELD_BITS = {name: (offset, ((1 << width) - 1) << lsb, 8 if width > 32 else 4)
+              for name, offset, lsb, width in job.DESC_FIELDS}
+
+# Fields that an encode job ignores, the scale bytes aside
+ENCODE_IGNORED = ("windows", "harq_mode", "soft_out", "in_shift", "dec_shift", "half_limit",
+                  "min_half", "stab_en", "crc_len", "crc_poly", "harq_addr", "soft_addr")
+
+
+def noise_mask(fields, ring, kinds):
+    """Byte mask of the descriptor bits that may carry noise, and the fields it takes in."""
+    mask = np.zeros(job.DESC_BYTES, dtype=np.uint8)
+    unused = []
+
+    def set_bits(offset, bits, size):
+        mask[offset:offset + size] |= np.frombuffer(bits.to_bytes(size, "little"), dtype=np.uint8)
+
+    if "reserved" in kinds:
+        for offset, bits in RESERVED_BITS.items():
+            set_bits(offset, bits, 4)
+        mask[RESERVED_BYTES[0]:RESERVED_BYTES[1]] = 0xFF
+    if "unused" in kinds:
+        if ring == job.RING_ENC:
+            unused += ENCODE_IGNORED
+            mask[job.SCALE_OFFSET:job.DESC_BYTES] = 0xFF
+        else:
+            if not fields["harq_mode"]:
+                unused.append("harq_addr")
+            if not fields["soft_out"]:
+                unused.append("soft_addr")
+        unused += ["f1", "f2"] if fields["ilv_mode"] else ["table_addr"]
+        for name in unused:
+            set_bits(*FIELD_BITS[name])
+    return mask, unused
+
+
+def check_noise_layout():
+    """The reserved bits and the model's field layout must not meet and must cover the descriptor."""
+    used = np.zeros(job.DESC_BYTES, dtype=np.uint8)
+    for offset, bits, size in FIELD_BITS.values():
+        used[offset:offset + size] |= np.frombuffer(bits.to_bytes(size, "little"), dtype=np.uint8)
+    used[job.SCALE_OFFSET:job.SCALE_OFFSET + job.HALF_MAX] = 0xFF
+    reserved, _ = noise_mask(None, job.RING_DEC, ("reserved",))
+    if np.any(used & reserved) or np.any((used | reserved) != 0xFF):
+        raise ValueError("reserved descriptor bits do not match the field layout")
+
+
+def add_noise(case, info, raw, kinds):
+    """Descriptor bytes with random values in the bits that must not matter."""
+    mask, unused = noise_mask(info["fields"], info["ring"], kinds)
+    rng = np.random.default_rng(seed_of(f"{case.defn.get('seed', case.name)}/noise/{info['number']}"))
+    noise = rng.integers(0, 256, job.DESC_BYTES, dtype=np.uint8)
+    clean = np.frombuffer(raw, dtype=np.uint8)
+    noisy = (clean & ~mask) | (noise & mask)
+    before, after = job.unpack_descriptor(clean), job.unpack_descriptor(noisy)
+    if info["ring"] == job.RING_ENC:
+        unused = list(unused) + ["scale"]
+    changed = [name for name in before if name not in unused and before[name] != after[name]]
+    if changed:
+        raise ValueError(f"noise reached fields {changed} of job {info['number']}")
+    return noisy, int(np.count_nonzero(np.unpackbits(noisy ^ clean)))
+
+
+# =============================================================================
 # Random job streams
 # =============================================================================
 
@@ -540,6 +614,18 @@ def generate(definition, outdir):
                 case.undefined.write(addr, np.ones(length, dtype=np.uint8))
             info["result"] = result
             results[ring].append(result)
+
+    # The model ran on the clean descriptors, the block reads them with noise
+    noisy_bits = 0
+    for info in jobs:
+        kinds = info["spec"].get("noise", [])
+        if kinds and not info.get("again"):
+            check_noise_layout()
+            noisy, flipped = add_noise(case, info, job.pack_descriptor(info["fields"]), kinds)
+            case.preload.append((info["slot"], noisy))
+            noisy_bits += flipped
+    if noisy_bits:
+        defn.setdefault("notes", []).append(f"{noisy_bits} descriptor bits differ from the clean descriptors.")
 
     os.makedirs(outdir, exist_ok=True)
     write_hex(os.path.join(outdir, "mem.hex"), merge(case.preload))
