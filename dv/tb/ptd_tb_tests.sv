@@ -2776,6 +2776,510 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // STATUS.BUSY around doorbells
+  // ===========================================================================
+  localparam int unsigned BUSY_DEC_LOG2 = 4;
+  localparam int unsigned BUSY_ENC_LOG2 = 3;
+  localparam int unsigned BUSY_ROUNDS_MIN = 16;
+  localparam int unsigned BUSY_ROUNDS_MAX = 64;
+
+  typedef struct packed {
+    logic [63:0] cycle;
+    logic [31:0] data;
+  } status_read_t;
+
+  typedef struct packed {
+    logic [63:0] cycle;
+    logic        ring;
+    logic [3:0]  count;
+  } fetch_event_t;
+
+  typedef struct packed {
+    logic [63:0] cycle;
+    logic [3:0]  count;
+  } record_event_t;
+
+  typedef struct packed {
+    logic [63:0] cycle;
+    logic [11:0] offset;
+    logic [31:0] data;
+  } write_event_t;
+
+  typedef struct packed {
+    int unsigned reads;
+    int unsigned set;
+    int unsigned clear;
+    int unsigned open;
+    int unsigned first_set;
+    int unsigned last_set;
+    int unsigned first_clear;
+    int unsigned before_write;
+    int unsigned wrong;
+    int unsigned latest;
+  } busy_tally_t;
+
+  localparam int unsigned BUSY_TAIL = 8;
+
+  string       busy_first_error;
+  int unsigned busy_tail_set  [BUSY_TAIL];
+  int unsigned busy_tail_clear[BUSY_TAIL];
+
+  status_read_t    busy_reads  [$];
+  fetch_event_t    busy_fetches[$];
+  record_event_t   busy_records[$];
+  write_event_t    busy_writes [$];
+  bit              busy_watch;
+  bit              busy_polling;
+  longint unsigned busy_cycle;
+
+  // Cycle n is the cycle that ends with the n-th rising edge. A descriptor
+  // read counts from the first cycle of its ARVALID, a record from the cycle
+  // of its write response and a register write from the first cycle of its
+  // BVALID, in which it takes effect.
+  initial begin
+    logic            [11:0] read_offset [$];
+    longint unsigned        read_cycle  [$];
+    int unsigned            record_beats[$];
+    logic            [11:0] write_offset;
+    logic            [31:0] write_data;
+    bit                     b_open;
+    bit                     fetch_waiting;
+    longint unsigned        ar_first;
+    logic            [11:0] offset;
+    longint unsigned        when;
+    longint unsigned        ring_bytes;
+
+    busy_watch   = 1'b0;
+    busy_polling = 1'b0;
+    busy_cycle   = 0;
+    b_open       = 1'b0;
+    fetch_waiting = 1'b0;
+    forever begin
+      @(posedge clk);
+      busy_cycle++;
+      if (!busy_watch) continue;
+
+      // Register reads and writes
+      if (u_axil.rvalid && u_axil.rready && read_offset.size() != 0) begin
+        offset = read_offset.pop_front();
+        when   = read_cycle.pop_front();
+        if (offset == R_STATUS) busy_reads.push_back('{when, u_axil.rdata});
+      end
+      if (u_axil.arvalid && u_axil.arready) begin
+        read_offset.push_back(u_axil.araddr);
+        read_cycle.push_back(busy_cycle);
+      end
+      if (u_axil.awvalid && u_axil.awready) write_offset = u_axil.awaddr;
+      if (u_axil.wvalid && u_axil.wready) write_data = u_axil.wdata;
+      if (u_axil.bvalid && !b_open) busy_writes.push_back('{busy_cycle, write_offset, write_data});
+      b_open = u_axil.bvalid && !u_axil.bready;
+
+      // Record writes
+      if (u_mem.bvalid && u_mem.bready && u_mem.bid == 4'(WID_CPL)) begin
+        if (record_beats.size() == 0) fail("record write response without a logged burst");
+        if (u_mem.bresp !== RESP_OKAY) fail("record write failed in the BUSY test");
+        busy_records.push_back('{busy_cycle, 4'(record_beats.pop_front())});
+      end
+      if (u_mem.awvalid && u_mem.awready && u_mem.awid == 4'(WID_CPL)) begin
+        record_beats.push_back(int'(u_mem.awlen) + 1);
+      end
+
+      // Descriptor reads
+      if (u_mem.arvalid && u_mem.arid == 4'(RID_DESC)) begin
+        if (!fetch_waiting) ar_first = busy_cycle;
+        fetch_waiting = !u_mem.arready;
+        if (u_mem.arready) begin
+          ring_bytes = longint'(DESC_BYTES) << BUSY_DEC_LOG2;
+          if (u_mem.araddr >= DEC_RING && u_mem.araddr < DEC_RING + ring_bytes) begin
+            busy_fetches.push_back('{ar_first, 1'b0, 4'((int'(u_mem.arlen) + 1) / 4)});
+          end else begin
+            busy_fetches.push_back('{ar_first, 1'b1, 4'((int'(u_mem.arlen) + 1) / 4)});
+          end
+        end
+      end
+    end
+  end
+
+  // Descriptors read from the start of their read up to cycle c, less the
+  // records answered before cycle c
+  function automatic int busy_outstanding(input longint unsigned c);
+    int count = 0;
+    foreach (busy_fetches[i]) if (busy_fetches[i].cycle <= c) count += int'(busy_fetches[i].count);
+    foreach (busy_records[i]) if (busy_records[i].cycle < c) count -= int'(busy_records[i].count);
+    return count;
+  endfunction
+
+  // Descriptors that an enabled ring may start to read in cycle c. A write
+  // counts from the cycle in which it takes effect, where a read may return
+  // either value.
+  function automatic int busy_fetchable(input longint unsigned c);
+    int          posted [2] = '{0, 0};
+    int unsigned prod   [2] = '{0, 0};
+    bit          enabled[2] = '{1'b0, 1'b0};
+    int unsigned size   [2] = '{1 << BUSY_DEC_LOG2, 1 << BUSY_ENC_LOG2};
+    int          count = 0;
+    foreach (busy_writes[i]) begin
+      if (busy_writes[i].cycle > c) break;
+      for (int r = 0; r < 2; r++) begin
+        if (busy_writes[i].offset == ring_reg(r, OFS_CTRL)) enabled[r] = busy_writes[i].data[0];
+        if (busy_writes[i].offset == ring_reg(r, OFS_PROD)) begin
+          posted[r] += int'((int'(busy_writes[i].data[15:0]) + size[r] - prod[r]) % size[r]);
+          prod[r] = int'(busy_writes[i].data[15:0]);
+        end
+      end
+    end
+    foreach (busy_fetches[i]) begin
+      if (busy_fetches[i].cycle <= c) posted[busy_fetches[i].ring] -= int'(busy_fetches[i].count);
+    end
+    for (int r = 0; r < 2; r++) if (enabled[r]) count += posted[r];
+    return count;
+  endfunction
+
+  function automatic longint unsigned busy_last_record(input longint unsigned c);
+    longint unsigned record = 0;
+    foreach (busy_records[i]) if (busy_records[i].cycle < c) record = busy_records[i].cycle;
+    return record;
+  endfunction
+
+  // Events before cycle c, for the failure message
+  function automatic string busy_context(input longint unsigned c);
+    longint unsigned record = 0;
+    longint unsigned fetch = 0;
+    longint unsigned write = 0;
+    longint unsigned read_set = 0;
+    longint unsigned read_clear = 0;
+    foreach (busy_records[i]) if (busy_records[i].cycle < c) record = busy_records[i].cycle;
+    foreach (busy_fetches[i]) if (busy_fetches[i].cycle <= c) fetch = busy_fetches[i].cycle;
+    foreach (busy_writes[i]) if (busy_writes[i].cycle <= c) write = busy_writes[i].cycle;
+    foreach (busy_reads[i]) begin
+      if (busy_reads[i].cycle < c && busy_reads[i].data[0]) read_set = busy_reads[i].cycle;
+      if (busy_reads[i].cycle < c && !busy_reads[i].data[0]) read_clear = busy_reads[i].cycle;
+    end
+    return $sformatf(
+        "last record response in cycle %0d, last descriptor read from cycle %0d, last register write in cycle %0d, earlier reads set in cycle %0d and clear in cycle %0d",
+        record,
+        fetch,
+        write,
+        read_set,
+        read_clear
+    );
+  endfunction
+
+  // BUSY must be set while a descriptor is between the start of its read and
+  // the write response of its record, and clear while none is and no enabled
+  // ring holds a descriptor not yet read. Reads in the cycles that bound the
+  // set span are counted, so the run can tell whether it hit them.
+  function automatic busy_tally_t check_busy_reads();
+    busy_tally_t     tally = '0;
+    longint unsigned c;
+    logic     [31:0] value;
+    int              outstanding;
+    longint unsigned tail;
+    busy_first_error = "";
+    busy_tail_set    = '{default: 0};
+    busy_tail_clear  = '{default: 0};
+    foreach (busy_reads[i]) begin
+      c     = busy_reads[i].cycle;
+      value = busy_reads[i].data;
+      tally.reads++;
+      if (value[31:1] != 0) fail($sformatf("STATUS %08h in cycle %0d: unlisted bits set", value, c));
+      outstanding = busy_outstanding(c);
+      if (outstanding > 0) begin
+        tally.set++;
+        if (!value[0]) begin
+          tally.wrong++;
+          if (busy_first_error == "") begin
+            busy_first_error = $sformatf(
+                "STATUS.BUSY clear in cycle %0d with %0d descriptors between the start of their read and their record (%s)",
+                c,
+                outstanding,
+                busy_context(c)
+            );
+          end
+        end
+        if (busy_outstanding(c - 1) == 0) tally.first_set++;
+        if (busy_outstanding(c + 1) == 0) tally.last_set++;
+      end else if (busy_fetchable(c) == 0) begin
+        tally.clear++;
+        tail = c - busy_last_record(c);
+        if (tail <= BUSY_TAIL) begin
+          if (value[0]) busy_tail_set[3'(tail-1)]++;
+          else busy_tail_clear[3'(tail-1)]++;
+        end
+        if (value[0]) begin
+          tally.wrong++;
+          if (c - busy_last_record(c) > tally.latest) tally.latest = 32'(c - busy_last_record(c));
+          if (busy_first_error == "") begin
+            busy_first_error = $sformatf(
+                "STATUS.BUSY set in cycle %0d with every record answered and nothing to read (%s)",
+                c,
+                busy_context(c)
+            );
+          end
+        end
+        if (busy_outstanding(c - 1) > 0) tally.first_clear++;
+        if (busy_fetchable(c + 1) > 0) tally.before_write++;
+      end else begin
+        tally.open++;
+      end
+    end
+    return tally;
+  endfunction
+
+  function automatic int unsigned busy_records_answered();
+    int unsigned count = 0;
+    foreach (busy_records[i]) count += int'(busy_records[i].count);
+    return count;
+  endfunction
+
+  task automatic busy_poller();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    while (busy_polling) begin
+      u_axil.read(R_STATUS, data, resp);
+      if (resp !== RESP_OKAY) fail($sformatf("STATUS read returned %s", resp_name(resp)));
+    end
+  endtask
+
+  task automatic busy_poll_start();
+    busy_polling = 1'b1;
+    fork
+      busy_poller();
+    join_none
+  endtask
+
+  task automatic busy_poll_stop();
+    busy_polling = 1'b0;
+    while (u_axil.reads_done != u_axil.reads_asked) @(posedge clk);
+  endtask
+
+  // Polls STATUS until every record of the round has its write response and
+  // a little beyond, then checks the records
+  task automatic busy_round_end(input int unsigned records, input int unsigned extra);
+    longint unsigned start = cycle;
+    while (busy_records_answered() < records) begin
+      if (cycle - start > JOB_TIMEOUT) fail($sformatf("%0d records never answered", records));
+      @(posedge clk);
+    end
+    idle(extra);
+    busy_poll_stop();
+    u_drv.wait_records(records, JOB_TIMEOUT);
+  endtask
+
+  task automatic test_status_busy();
+    busy_tally_t     tally;
+    longint unsigned enabled_at;
+    int unsigned     records = 0;
+    int unsigned     round;
+
+    busy_watch    = 1'b1;
+    u_axil.no_gap = 1'b1;
+    u_drv.setup_ring(0, DEC_RING, BUSY_DEC_LOG2);
+    u_drv.setup_ring(1, ENC_RING, BUSY_ENC_LOG2);
+    u_drv.setup_completion(CPL_RING, 6);
+    u_mem.mem.fill(CPL_RING, CPL_BYTES << 6, 8'h00);
+
+    // Doorbell on a disabled ring, then ENABLE of an empty ring and of the
+    // ring that holds the descriptors
+    busy_poll_start();
+    idle(40);
+    void'(post_plain(0, 32'hB5_0000));
+    void'(post_bad(0, 32'hB5_0001));
+    u_drv.doorbell(0);
+    idle(300);
+    u_drv.enable_ring(1, 1'b1);
+    idle(100);
+    u_drv.enable_ring(0, 1'b1);
+    enabled_at = busy_writes[busy_writes.size()-1].cycle;
+    records += 2;
+    busy_round_end(records, 60);
+    foreach (busy_fetches[i]) begin
+      if (busy_fetches[i].cycle < enabled_at) begin
+        fail($sformatf("descriptor read in cycle %0d, ENABLE set in cycle %0d", busy_fetches[i].cycle,
+                       enabled_at));
+      end
+    end
+
+    // Rounds shift the doorbell against the polls until a read has landed on
+    // each bound of the set span
+    round = 0;
+    do begin
+      busy_poll_start();
+      idle(20 + round % 7);
+      case (round % 4)
+        0: begin
+          void'(post_bad(0, 32'hB5_1000 + 32'(round)));
+          u_drv.doorbell(0);
+          records += 1;
+        end
+        1: begin
+          void'(post_plain(0, 32'hB5_2000 + 32'(round)));
+          u_drv.doorbell(0);
+          records += 1;
+        end
+        2: begin
+          void'(post_plain(1, 32'hB5_3000 + 32'(round)));
+          u_drv.doorbell(1);
+          records += 1;
+        end
+        default: begin
+          void'(post_plain(0, 32'hB5_4000 + 32'(round)));
+          void'(post_bad(0, 32'hB5_5000 + 32'(round)));
+          void'(post_plain(1, 32'hB5_6000 + 32'(round)));
+          u_drv.doorbell(1);
+          u_drv.doorbell(0);
+          records += 3;
+        end
+      endcase
+      busy_round_end(records, 12 + round % 5);
+      tally = check_busy_reads();
+      round++;
+    end while (round < BUSY_ROUNDS_MAX && (round < BUSY_ROUNDS_MIN || tally.first_set == 0 ||
+               tally.last_set == 0 || tally.first_clear == 0 || tally.before_write == 0));
+
+    note($sformatf(
+         "%0d STATUS reads in %0d rounds: %0d set, %0d clear, %0d free",
+         tally.reads,
+         round,
+         tally.set,
+         tally.clear,
+         tally.open
+         ));
+    note($sformatf(
+         "reads on the bounds: first cycle of a descriptor read %0d, last record response %0d, cycle after it %0d, cycle before a doorbell or ENABLE takes effect %0d",
+         tally.first_set,
+         tally.last_set,
+         tally.first_clear,
+         tally.before_write
+         ));
+    for (int d = 0; d < BUSY_TAIL; d++) begin
+      if (busy_tail_set[d] + busy_tail_clear[d] != 0) begin
+        note($sformatf("reads %0d cycles after the last record response: %0d set, %0d clear", d + 1,
+                       busy_tail_set[d], busy_tail_clear[d]));
+      end
+    end
+    if (tally.wrong != 0) begin
+      fail($sformatf(
+           "%0d STATUS reads wrong, BUSY seen set up to %0d cycles after the last record response. First: %s",
+           tally.wrong,
+           tally.latest,
+           busy_first_error
+           ));
+    end
+    if (tally.first_set == 0 || tally.last_set == 0 || tally.first_clear == 0 ||
+        tally.before_write == 0) begin
+      fail($sformatf("no STATUS read landed on some bound of BUSY in %0d rounds", round));
+    end
+    u_axil.no_gap = 1'b0;
+    busy_watch    = 1'b0;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // CPL_ERR fields after VALID is cleared
+  // ===========================================================================
+  // The failed record write answered first since a point in the port log
+  function automatic int first_failed_record_write(input int unsigned log_from);
+    int found = -1;
+    for (int unsigned n = log_from; n < write_log.size(); n++) begin
+      if (write_log[n].id != 4'(WID_CPL) || write_log[n].answered == 0) continue;
+      if (write_log[n].resp == RESP_OKAY) continue;
+      if (found < 0 || write_log[n].answered < write_log[found].answered) found = int'(n);
+    end
+    return found;
+  endfunction
+
+  task automatic wait_cpl_err();
+    logic            [31:0] value;
+    longint unsigned        start = cycle;
+    forever begin
+      u_axil.read_ok(R_CPL_ERR, value);
+      if (value[0]) break;
+      if (cycle - start > JOB_TIMEOUT) fail("CPL_ERR.VALID never set");
+      idle(20);
+    end
+  endtask
+
+  task automatic expect_cpl_err(input logic [31:0] value, input logic [15:0] index,
+                                input string what);
+    expect_reg(R_CPL_ERR, value, {"CPL_ERR ", what});
+    expect_reg(R_CPL_ERR_INDEX, 32'(index), {"CPL_ERR_INDEX ", what});
+  endtask
+
+  // One record write fails. RESP and INDEX are checked against the failed
+  // burst on the port, before and after VALID is cleared and after the
+  // records have been written again.
+  task automatic cpl_err_round(input int unsigned jobs, input int unsigned slot,
+                               input logic [1:0] resp, input logic [31:0] tag,
+                               output logic [15:0] index);
+    int unsigned        log_from = write_log.size();
+    int                 failed_write;
+    logic        [31:0] kept = 32'(resp) << 4;
+
+    u_mem.mem.add_error_range(1'b1, u_drv.record_address(slot) + 8,
+                              u_drv.record_address(slot) + 9, resp);
+    for (int unsigned i = 0; i < jobs; i++) void'(post_plain(0, tag + 32'(i)));
+    u_drv.doorbell(0);
+    wait_cpl_err();
+
+    // Responses of the writes in flight return before the retry
+    idle(1000);
+    failed_write = first_failed_record_write(log_from);
+    if (failed_write < 0) fail("CPL_ERR.VALID set with no failed record write on the port");
+    index = 16'((write_log[failed_write].addr - CPL_RING) / CPL_BYTES);
+    note($sformatf("record write from index %0d failed with %s", index, resp_name(resp)));
+    expect_cpl_err(kept | CPL_ERR_VALID, index, "after the failed write");
+    u_drv.reg_write(R_CPL_ERR, 32'h0);
+    expect_cpl_err(kept | CPL_ERR_VALID, index, "after a write of 0");
+    u_drv.reg_write(R_CPL_ERR_INDEX, 32'h0000_FFFF);
+    expect_cpl_err(kept | CPL_ERR_VALID, index, "after a write of CPL_ERR_INDEX");
+
+    u_mem.mem.clear_error_ranges();
+    u_drv.reg_write(R_CPL_ERR, CPL_ERR_VALID);
+    expect_cpl_err(kept, index, "after VALID is cleared");
+    expect_field(R_IRQ_STATUS, 32'h0, IRQ_CPL_WRITE, "CPL_WRITE after VALID is cleared");
+    u_drv.wait_records(u_drv.consumed + jobs, JOB_TIMEOUT);
+    idle(200);
+    expect_cpl_err(kept, index, "after the records were written again");
+  endtask
+
+  task automatic test_cpl_err_keep();
+    logic [15:0] first;
+    logic [15:0] second;
+
+    log_port = 1'b1;
+    expect_cpl_err(32'h0, 16'h0, "after reset");
+    start_rings(4, 4, 4);
+    cpl_err_round(6, 2, RESP_SLVERR, 32'hCE_1000, first);
+    cpl_err_round(6, 9, RESP_DECERR, 32'hCE_2000, second);
+    if (second == first) fail("both failed writes start at one index");
+
+    // Records that pass, then a new completion ring
+    for (int i = 0; i < 4; i++) void'(post_plain(0, 32'hCE_3000 + 32'(i)));
+    u_drv.doorbell(0);
+    u_drv.wait_records(u_drv.consumed + 4, JOB_TIMEOUT);
+    expect_cpl_err(32'(RESP_DECERR) << 4, second, "after records that passed");
+    u_drv.enable_ring(0, 1'b0);
+    u_drv.enable_ring(1, 1'b0);
+    wait_ctrl_idle(0, JOB_TIMEOUT);
+    wait_ctrl_idle(1, JOB_TIMEOUT);
+    expect_field(R_STATUS, 32'h0, STATUS_BUSY, "BUSY before the completion ring moves");
+    u_drv.setup_completion(CPL_RING, 3);
+    u_mem.mem.fill(CPL_RING, CPL_BYTES << 3, 8'h00);
+    expect_reg(R_CPL_SIZE, 32'h3, "CPL_SIZE of the new ring");
+    expect_cpl_err(32'(RESP_DECERR) << 4, second, "after a CPL_SIZE write");
+    u_drv.enable_ring(0, 1'b1);
+    u_drv.enable_ring(1, 1'b1);
+    for (int i = 0; i < 3; i++) void'(post_plain(0, 32'hCE_4000 + 32'(i)));
+    void'(post_plain(1, 32'hCE_5000));
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    finish_jobs();
+    expect_cpl_err(32'(RESP_DECERR) << 4, second, "at the end");
+    log_port = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
   // Each test runs in a process of its own, which keeps the code Verilator
@@ -2824,7 +3328,9 @@ module ptd_tb_tests
         "harq_out_order",
         "cpl_after_data",
         "table_err_bad_entry",
-        "no_xfer_after_err"
+        "no_xfer_after_err",
+        "status_busy",
+        "cpl_err_keep"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -3090,6 +3596,22 @@ module ptd_tb_tests
     @(start);
     if (selected == "no_xfer_after_err") begin
       test_no_xfer_after_err();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "status_busy") begin
+      test_status_busy();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cpl_err_keep") begin
+      test_cpl_err_keep();
       finished = 1'b1;
     end
   end
