@@ -120,8 +120,11 @@ Some rules of the interface specification have directed top-level runs of
 their own, in the last sections of ``dv/tests/top_tests.txt``. A run whose
 name ends in ``_min`` uses the build without options. The write-order checks
 read a log of the AW and B handshakes that ``ptd_tb_tests`` keeps during the
-run, in which a burst counts from the first cycle of its AWVALID. The runs
-and the rules they check are listed below.
+run, in which a burst counts from the first cycle of its AWVALID. The BUSY
+check keeps a log of its own, in which a descriptor read counts from the
+first cycle of its ARVALID, a record from the cycle of its write response and
+a register write from the first cycle of its BVALID. The runs and the rules
+they check are listed below.
 
 ==================================  =======  ==================================================
 Runs                                Section  Rule and check
@@ -163,6 +166,29 @@ Runs                                Section  Rule and check
                                              job leaves its HARQ buffer unchanged. The same
                                              tables without the error complete with
                                              BAD_TABLE.
+``desc_noise`` and                  5.1      Legal decode and encode jobs (HARQ store and
+``desc_noise_min``                  5.2      combine, table mode, soft output, CRC and
+                                    7        stability stop, K from 40 to 6,144) carry random
+                                             bits in every reserved bit, in bytes 0x48 to
+                                             0x5F and in every field their jobs do not use.
+                                             Outputs, records and statistics match the model
+                                             run on the clean descriptors.
+``status_busy`` and                 3.2      STATUS is read back to back around doorbells
+``status_busy_min``                          and ENABLE writes. BUSY is set from the first
+                                             cycle of a descriptor read to the write
+                                             response of the last record, and clear when no
+                                             descriptor is in flight and no enabled ring
+                                             holds one to read, also after a doorbell on a
+                                             disabled ring. The run repeats until a read has
+                                             landed on each bound of the set span. Both runs
+                                             are known failures, because BUSY stays set for 3
+                                             cycles after the last write response, until
+                                             CPL_PROD passes the record.
+``cpl_err_keep`` and                3.2, 6   A record write fails with SLVERR, a later one
+``cpl_err_keep_min``                         with DECERR. RESP and INDEX name the failed
+                                             burst on the port and keep their values after
+                                             VALID is cleared, after the records are written
+                                             again and after the completion ring is moved.
 ==================================  =======  ==================================================
 
 2. Coverage measurement
