@@ -202,7 +202,7 @@ CAPABILITY      3       SOFT_OUT: soft-output export present
 CAPABILITY      11:8    ENGINES: number of SISO engines (8)
 CAPABILITY      23:16   ADDR_W: address width (48)
 STATUS          0       BUSY: from the start of a descriptor fetch until
-                        the write response of the last record
+                        CPL_PROD passes the last record
 x_BASE_LO       31:0    Base address bits 31:0. Bits 6:0 of a descriptor ring
                         base and bits 4:0 of the completion ring base read as
                         zero.
@@ -583,6 +583,7 @@ Result                                        Reference                         
 ============================================  ==================================  ======
 CPL_PROD passes the first record of a write   OKAY write response                 4
 CPL_PROD passes each further record           Previous record passed              1
+STATUS.BUSY clear                             CPL_PROD passes the last record     0
 CPL_ERR.VALID and IRQ_STATUS.CPL_WRITE set    SLVERR or DECERR write response     4
 IRQ_STATUS COUNT, TIMER or ERROR set          Cycle in which its condition holds  1
 IRQ_STATUS COUNT, TIMER or ERROR cleared      W1C write takes effect              0

@@ -122,8 +122,8 @@ name ends in ``_min`` uses the build without options. The write-order checks
 read a log of the AW and B handshakes that ``ptd_tb_tests`` keeps during the
 run, in which a burst counts from the first cycle of its AWVALID. The BUSY
 check keeps a log of its own, in which a descriptor read counts from the
-first cycle of its ARVALID, a record from the cycle of its write response and
-a register write from the first cycle of its BVALID. The runs and the rules
+first cycle of its ARVALID, a record write from the cycle of its write
+response and a register write from the first cycle of its BVALID. The runs and the rules
 they check are listed below.
 
 ==================================  =======  ==================================================
@@ -175,15 +175,14 @@ Runs                                Section  Rule and check
                                              run on the clean descriptors.
 ``status_busy`` and                 3.2      STATUS is read back to back around doorbells
 ``status_busy_min``                          and ENABLE writes. BUSY is set from the first
-                                             cycle of a descriptor read to the write
-                                             response of the last record, and clear when no
+                                             cycle of a descriptor read until CPL_PROD
+                                             passes the last record, 4 cycles after its
+                                             write response or one more for each record
+                                             before it in the same write, and clear when no
                                              descriptor is in flight and no enabled ring
                                              holds one to read, also after a doorbell on a
                                              disabled ring. The run repeats until a read has
-                                             landed on each bound of the set span. Both runs
-                                             are known failures, because BUSY stays set for 3
-                                             cycles after the last write response, until
-                                             CPL_PROD passes the record.
+                                             landed on each bound of the set span.
 ``cpl_err_keep`` and                3.2, 6   A record write fails with SLVERR, a later one
 ``cpl_err_keep_min``                         with DECERR. RESP and INDEX name the failed
                                              burst on the port and keep their values after

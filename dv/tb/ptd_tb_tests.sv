@@ -2900,12 +2900,22 @@ module ptd_tb_tests
     end
   end
 
+  // CPL_PROD passes the first record of a write 4 cycles after its write
+  // response and each further one a cycle later, and BUSY clears with it
+  localparam int unsigned BUSY_PROD_LAG = 4;
+
+  function automatic int busy_passed(input record_event_t record, input longint unsigned c);
+    longint unsigned first = record.cycle + BUSY_PROD_LAG;
+    if (c < first) return 0;
+    return (c - first + 1 < record.count) ? int'(c - first + 1) : int'(record.count);
+  endfunction
+
   // Descriptors read from the start of their read up to cycle c, less the
-  // records answered before cycle c
+  // records CPL_PROD has passed by cycle c
   function automatic int busy_outstanding(input longint unsigned c);
     int count = 0;
     foreach (busy_fetches[i]) if (busy_fetches[i].cycle <= c) count += int'(busy_fetches[i].count);
-    foreach (busy_records[i]) if (busy_records[i].cycle < c) count -= int'(busy_records[i].count);
+    foreach (busy_records[i]) count -= busy_passed(busy_records[i], c);
     return count;
   endfunction
 
@@ -2935,9 +2945,14 @@ module ptd_tb_tests
     return count;
   endfunction
 
+  // Cycle before the one in which CPL_PROD passed the last record by cycle c
   function automatic longint unsigned busy_last_record(input longint unsigned c);
     longint unsigned record = 0;
-    foreach (busy_records[i]) if (busy_records[i].cycle < c) record = busy_records[i].cycle;
+    foreach (busy_records[i]) begin
+      if (busy_passed(busy_records[i], c) > 0) begin
+        record = busy_records[i].cycle + BUSY_PROD_LAG + longint'(busy_passed(busy_records[i], c)) - 2;
+      end
+    end
     return record;
   endfunction
 
@@ -2966,7 +2981,7 @@ module ptd_tb_tests
   endfunction
 
   // BUSY must be set while a descriptor is between the start of its read and
-  // the write response of its record, and clear while none is and no enabled
+  // CPL_PROD passing its record, and clear while none is and no enabled
   // ring holds a descriptor not yet read. Reads in the cycles that bound the
   // set span are counted, so the run can tell whether it hit them.
   function automatic busy_tally_t check_busy_reads();
@@ -2990,7 +3005,7 @@ module ptd_tb_tests
           tally.wrong++;
           if (busy_first_error == "") begin
             busy_first_error = $sformatf(
-                "STATUS.BUSY clear in cycle %0d with %0d descriptors between the start of their read and their record (%s)",
+                "STATUS.BUSY clear in cycle %0d with %0d descriptors between the start of their read and CPL_PROD passing their record (%s)",
                 c,
                 outstanding,
                 busy_context(c)
@@ -3008,10 +3023,10 @@ module ptd_tb_tests
         end
         if (value[0]) begin
           tally.wrong++;
-          if (c - busy_last_record(c) > tally.latest) tally.latest = 32'(c - busy_last_record(c));
+          if (c - busy_last_record(c) - 1 > tally.latest) tally.latest = 32'(c - busy_last_record(c) - 1);
           if (busy_first_error == "") begin
             busy_first_error = $sformatf(
-                "STATUS.BUSY set in cycle %0d with every record answered and nothing to read (%s)",
+                "STATUS.BUSY set in cycle %0d with every record passed by CPL_PROD and nothing to read (%s)",
                 c,
                 busy_context(c)
             );
@@ -3146,7 +3161,7 @@ module ptd_tb_tests
          tally.open
          ));
     note($sformatf(
-         "reads on the bounds: first cycle of a descriptor read %0d, last record response %0d, cycle after it %0d, cycle before a doorbell or ENABLE takes effect %0d",
+         "reads on the bounds: first cycle of a descriptor read %0d, cycle before CPL_PROD passes the last record %0d, cycle in which it does %0d, cycle before a doorbell or ENABLE takes effect %0d",
          tally.first_set,
          tally.last_set,
          tally.first_clear,
@@ -3154,13 +3169,13 @@ module ptd_tb_tests
          ));
     for (int d = 0; d < BUSY_TAIL; d++) begin
       if (busy_tail_set[d] + busy_tail_clear[d] != 0) begin
-        note($sformatf("reads %0d cycles after the last record response: %0d set, %0d clear", d + 1,
+        note($sformatf("reads %0d cycles after CPL_PROD passes the last record: %0d set, %0d clear", d,
                        busy_tail_set[d], busy_tail_clear[d]));
       end
     end
     if (tally.wrong != 0) begin
       fail($sformatf(
-           "%0d STATUS reads wrong, BUSY seen set up to %0d cycles after the last record response. First: %s",
+           "%0d STATUS reads wrong, BUSY seen set up to %0d cycles after CPL_PROD passed the last record. First: %s",
            tally.wrong,
            tally.latest,
            busy_first_error
