@@ -94,6 +94,11 @@ test:
 	@$(if $(filter 1,$(COVERAGE)),,scripts/run_tests.sh $(BUILD)/test_summary.txt $(JOBS) $(TESTS))
 	@$(if $(filter 1,$(COVERAGE)),$(MAKE) --no-print-directory coverage-test)
 
+# Register file against the map, default build and the build without options
+CSR_TB_SRC := rtl/ptd_pkg.sv rtl/ptd_csr_if.sv rtl/ptd_csr.sv rtl/chk/ptd_axil_chk.sv \
+              dv/unit/regs/ptd_csr_tb.sv
+CSR_RUNS   := csr_obj:11 csr_obj:12 csr_min_obj:13
+
 test-regs:
 	mkdir -p $(BUILD)/regs
 	cc -O1 -Wall -Werror -Isw -o $(BUILD)/regs/dump_c dv/unit/regs/ptd_regs_dump.c
@@ -103,6 +108,16 @@ test-regs:
 	$(BUILD)/regs/obj/Vptd_regs_dump | grep '^PTD_' > $(BUILD)/regs/package.txt
 	test -s $(BUILD)/regs/header.txt
 	diff $(BUILD)/regs/header.txt $(BUILD)/regs/package.txt
+	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/regs/csr_obj --top-module ptd_csr_tb \
+	  $(CSR_TB_SRC) > $(BUILD)/regs/csr_build.log
+	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/regs/csr_min_obj --top-module ptd_csr_tb \
+	  $(MINIMAL_G) $(CSR_TB_SRC) > $(BUILD)/regs/csr_min_build.log
+	@for run in $(CSR_RUNS); do \
+	  obj=$${run%%:*}; seed=$${run##*:}; log=$(BUILD)/regs/$$obj-$$seed.log; \
+	  $(BUILD)/regs/$$obj/Vptd_csr_tb $(VSIM_RUN) +seed=$$seed > $$log 2>&1; \
+	  grep -q '^PASS csr' $$log && ! grep -q 'FAIL\|%Error' $$log || \
+	    { grep -m 20 'FAIL\|%Error' $$log; echo "FAIL regs $$obj seed $$seed"; exit 1; }; \
+	done
 	@echo "PASS regs"
 
 test-ram:

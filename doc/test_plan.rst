@@ -24,6 +24,8 @@ coverage instrumentation and each test still runs once.
 ==============  ================================================================
 Target          Testbench and runs
 ==============  ================================================================
+``test-regs``   Register header against the package, and the register file
+                against the register map and configuration rules, both builds
 ``test-ram``    RAM wrappers against their macro models
 ``test-siso``   One SISO engine against the model, nine runs and two bound-
                 checker runs that must stop
