@@ -3,6 +3,7 @@ rtl/chk/ptd_agu_perm_chk.sv
 rtl/chk/ptd_axi_chk.sv
 rtl/chk/ptd_axil_chk.sv
 rtl/chk/ptd_derm_chk.sv
+rtl/chk/ptd_dma_arb_chk.sv
 rtl/chk/ptd_dma_chk.sv
 rtl/chk/ptd_dma_fifo_chk.sv
 rtl/chk/ptd_dma_rd_client_chk.sv
