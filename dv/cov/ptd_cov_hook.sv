@@ -23,3 +23,4 @@ bind ptd_perm_tb ptd_cov_hook u_cov_hook ();
 bind ptd_siso_engine_tb ptd_cov_hook u_cov_hook ();
 bind ptd_ram_tb ptd_cov_hook u_cov_hook ();
 bind ptd_regs_dump ptd_cov_hook u_cov_hook ();
+bind ptd_csr_tb ptd_cov_hook u_cov_hook ();
