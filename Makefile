@@ -97,7 +97,7 @@ test:
 # Register file against the map, default build and the build without options
 CSR_TB_SRC := rtl/ptd_pkg.sv rtl/ptd_csr_if.sv rtl/ptd_csr.sv rtl/chk/ptd_axil_chk.sv \
               dv/unit/regs/ptd_csr_tb.sv
-CSR_RUNS   := csr_obj:11 csr_obj:12 csr_min_obj:13
+CSR_RUNS   := csr_obj:alder csr_obj:rowan csr_min_obj:hazel
 
 test-regs:
 	mkdir -p $(BUILD)/regs
@@ -114,7 +114,9 @@ test-regs:
 	  $(MINIMAL_G) $(CSR_TB_SRC) > $(BUILD)/regs/csr_min_build.log
 	@for run in $(CSR_RUNS); do \
 	  obj=$${run%%:*}; seed=$${run##*:}; log=$(BUILD)/regs/$$obj-$$seed.log; \
-	  $(BUILD)/regs/$$obj/Vptd_csr_tb $(VSIM_RUN) +seed=$$seed > $$log 2>&1; \
+	  number=$$(( $$(printf '%s' $$seed | cksum | cut -d' ' -f1) % 2147483647 + 1 )); \
+	  $(BUILD)/regs/$$obj/Vptd_csr_tb $(VSIM_RUN) +verilator+seed+$$number +seed=$$number \
+	    > $$log 2>&1; \
 	  grep -q '^PASS csr' $$log && ! grep -q 'FAIL\|%Error' $$log || \
 	    { grep -m 20 'FAIL\|%Error' $$log; echo "FAIL regs $$obj seed $$seed"; exit 1; }; \
 	done
