@@ -15,6 +15,7 @@ DMA_RTL := \
 	rtl/ptd_ram_1r1w.sv \
 	rtl/ptd_dma_fifo.sv \
 	rtl/ptd_dma_arb.sv \
+	rtl/ptd_dma_burst_gen.sv \
 	rtl/ptd_dma_rd_client.sv \
 	rtl/ptd_dma_rd.sv \
 	rtl/ptd_dma_wr_client.sv \
@@ -24,6 +25,7 @@ DMA_RTL := \
 DMA_CHK := \
 	rtl/chk/ptd_axi_chk.sv \
 	rtl/chk/ptd_dma_fifo_chk.sv \
+	rtl/chk/ptd_dma_burst_gen_chk.sv \
 	rtl/chk/ptd_dma_rd_client_chk.sv \
 	rtl/chk/ptd_dma_wr_client_chk.sv \
 	rtl/chk/ptd_dma_chk.sv
