@@ -24,6 +24,7 @@ DMA_RTL := \
 
 DMA_CHK := \
 	rtl/chk/ptd_axi_chk.sv \
+	rtl/chk/ptd_dma_arb_chk.sv \
 	rtl/chk/ptd_dma_fifo_chk.sv \
 	rtl/chk/ptd_dma_burst_gen_chk.sv \
 	rtl/chk/ptd_dma_rd_client_chk.sv \
