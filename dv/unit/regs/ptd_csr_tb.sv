@@ -48,6 +48,7 @@ module ptd_csr_tb
   logic        awvalid;
   logic        awready;
   logic [11:0] awaddr;
+  logic [ 2:0] awprot;
   logic        wvalid;
   logic        wready;
   logic [31:0] wdata;
@@ -58,6 +59,7 @@ module ptd_csr_tb
   logic        arvalid;
   logic        arready;
   logic [11:0] araddr;
+  logic [ 2:0] arprot;
   logic        rvalid;
   logic        rready;
   logic [31:0] rdata;
@@ -76,7 +78,7 @@ module ptd_csr_tb
       .s_axil_awvalid(awvalid),
       .s_axil_awready(awready),
       .s_axil_awaddr (awaddr),
-      .s_axil_awprot (3'b000),
+      .s_axil_awprot (awprot),
       .s_axil_wvalid (wvalid),
       .s_axil_wready (wready),
       .s_axil_wdata  (wdata),
@@ -87,7 +89,7 @@ module ptd_csr_tb
       .s_axil_arvalid(arvalid),
       .s_axil_arready(arready),
       .s_axil_araddr (araddr),
-      .s_axil_arprot (3'b000),
+      .s_axil_arprot (arprot),
       .s_axil_rvalid (rvalid),
       .s_axil_rready (rready),
       .s_axil_rdata  (rdata),
@@ -362,6 +364,7 @@ module ptd_csr_tb
     repeat (delay) @(negedge clk);
     awvalid = 1'b1;
     awaddr  = offset;
+    awprot  = 3'($urandom);
     #1;
     for (int n = 0; !awready; n++) begin
       if (n == HANDSHAKE_LIMIT) begin
@@ -474,6 +477,7 @@ module ptd_csr_tb
 
     arvalid = 1'b1;
     araddr  = offset;
+    arprot  = 3'($urandom);
     #1;
     for (int n = 0; !arready; n++) begin
       if (n == HANDSHAKE_LIMIT) begin
@@ -582,12 +586,14 @@ module ptd_csr_tb
     write_open = 1'b0;
     awvalid    = 1'b0;
     awaddr     = '0;
+    awprot     = '0;
     wvalid     = 1'b0;
     wdata      = '0;
     wstrb      = '0;
     bready     = 1'b0;
     arvalid    = 1'b0;
     araddr     = '0;
+    arprot     = '0;
     rready     = 1'b0;
     clear_inputs();
     mapped = '{12'h000, 12'h004, 12'h008, 12'h00C, 12'h060, 12'h064, 12'h068, 12'h070, 12'h074,
