@@ -120,8 +120,11 @@ Some rules of the interface specification have directed top-level runs of
 their own, in the last sections of ``dv/tests/top_tests.txt``. A run whose
 name ends in ``_min`` uses the build without options. The write-order checks
 read a log of the AW and B handshakes that ``ptd_tb_tests`` keeps during the
-run, in which a burst counts from the first cycle of its AWVALID. The runs
-and the rules they check are listed below.
+run, in which a burst counts from the first cycle of its AWVALID. The
+interrupt runs compare the cycles of ``irq`` edges with those of completion
+write responses and register write handshakes, all sampled at the edge the
+interrupt reference (``+irq_ref``) samples, and run under that reference as
+well. The runs and the rules they check are listed below.
 
 ==================================  =======  ==================================================
 Runs                                Section  Rule and check
@@ -163,6 +166,36 @@ Runs                                Section  Rule and check
                                              job leaves its HARQ buffer unchanged. The same
                                              tables without the error complete with
                                              BAD_TABLE.
+``cpl_phase_restart`` and           3.3      A completion ring of two runs through seven passes
+``cpl_phase_restart_min``                    with the phase checked in memory. Writes of the
+                                             same CPL_SIZE and CPL_BASE_LO and a new
+                                             CPL_BASE_HI, each made when the next phase is 0,
+                                             restart the ring at slot 0 with phase 1. A
+                                             CPL_SIZE of 0 restarts nothing, and a rewritten
+                                             DEC_SIZE restarts the descriptor reads at slot 0.
+``cpl_cons_ignored`` and            3.3, 6   CPL_CONS writes of the ring size or more, ahead of
+``cpl_cons_ignored_min``                     CPL_PROD or backward keep CPL_CONS, and TIMER
+                                             still rises exactly COAL_TIMEOUT + 6 cycles after
+                                             the response. A write of the current index or one
+                                             step restarts the age, so TIMER rises
+                                             COAL_TIMEOUT + 2 cycles after the write takes
+                                             effect.
+``irq_coal_edges`` and              6        COAL_COUNT 1 raises irq exactly 6 cycles after
+``irq_coal_edges_min``                       the response, COAL_TIMEOUT 1 after 7, and both
+                                             thresholds at 0 raise nothing. A threshold
+                                             written at or below P or the age sets its cause 2
+                                             cycles after the write takes effect. A COAL_COUNT
+                                             of the ring size never holds on a full ring.
+``irq_mask_pending`` and            6        With COUNT, TIMER and ERROR pending, irq follows
+``irq_mask_pending_min``                     each IRQ_MASK write 1 cycle after it takes effect,
+                                             and the mask never changes IRQ_STATUS. ERROR
+                                             alone keeps irq up after the other causes clear.
+``irq_w1c_race`` and                6        A W1C of TIMER is swept across the cycle in which
+``irq_w1c_race_min``                         its condition holds again after a CPL_CONS write.
+                                             A clear that takes effect before that cycle drops
+                                             irq for exactly the cycles until TIMER is set
+                                             again, a later one leaves irq high, and the sweep
+                                             must land on both sides of the boundary.
 ==================================  =======  ==================================================
 
 2. Coverage measurement

@@ -2824,7 +2824,12 @@ module ptd_tb_tests
         "harq_out_order",
         "cpl_after_data",
         "table_err_bad_entry",
-        "no_xfer_after_err"
+        "no_xfer_after_err",
+        "cpl_phase_restart",
+        "cpl_cons_ignored",
+        "irq_coal_edges",
+        "irq_mask_pending",
+        "irq_w1c_race"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
@@ -3090,6 +3095,574 @@ module ptd_tb_tests
     @(start);
     if (selected == "no_xfer_after_err") begin
       test_no_xfer_after_err();
+      finished = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Completion ring and interrupt probes
+  // ===========================================================================
+  // Port log on a cycle count of its own, sampled at the edge the interrupt
+  // reference samples, so the latencies of the interrupt section compare
+  // exactly. The shared cycle count is not used here because its increment
+  // races with the other processes of the same edge.
+  localparam int unsigned WRITE_EFFECT = 2;
+  localparam int unsigned PROD_LATENCY = 4;
+  localparam int unsigned PROBE_TIMEOUT = 1_000_000;
+
+  typedef struct packed {
+    logic [63:0] when;
+    logic        level;
+  } irq_edge_t;
+
+  longint unsigned probe_now;
+  longint unsigned cpl_responses [$];
+  longint unsigned reg_handshakes[$];
+  irq_edge_t       irq_edges     [$];
+
+  initial begin
+    bit              aw_open;
+    bit              w_open;
+    longint unsigned aw_at;
+    longint unsigned w_at;
+    logic            irq_before;
+    aw_open    = 1'b0;
+    w_open     = 1'b0;
+    aw_at      = 0;
+    w_at       = 0;
+    irq_before = 1'b0;
+    probe_now  = 0;
+    forever begin
+      @(posedge clk);
+      probe_now++;
+      if (ptd_tb_top.m_axi_bvalid && ptd_tb_top.m_axi_bready &&
+          ptd_tb_top.m_axi_bid == WID_CPL) begin
+        cpl_responses.push_back(probe_now);
+      end
+      if (ptd_tb_top.s_axil_awvalid && ptd_tb_top.s_axil_awready) begin
+        aw_open = 1'b1;
+        aw_at   = probe_now;
+      end
+      if (ptd_tb_top.s_axil_wvalid && ptd_tb_top.s_axil_wready) begin
+        w_open = 1'b1;
+        w_at   = probe_now;
+      end
+      if (aw_open && w_open) begin
+        reg_handshakes.push_back(aw_at > w_at ? aw_at : w_at);
+        aw_open = 1'b0;
+        w_open  = 1'b0;
+      end
+      if (ptd_tb_top.irq !== irq_before) begin
+        irq_edges.push_back('{when: probe_now, level: ptd_tb_top.irq});
+        irq_before = ptd_tb_top.irq;
+      end
+    end
+  end
+
+  // Register write that returns the cycle in which it takes effect
+  task automatic timed_write(input logic [11:0] offset, input logic [31:0] value,
+                             output longint unsigned effect);
+    int unsigned logged = reg_handshakes.size();
+    u_drv.reg_write(offset, value);
+    if (reg_handshakes.size() != logged + 1) fail("register write missing from the port log");
+    effect = reg_handshakes[logged] + WRITE_EFFECT;
+  endtask
+
+  task automatic wait_probe(input longint unsigned when);
+    while (probe_now < when) @(posedge clk);
+  endtask
+
+  // Cycle of the completion write response with the given number, counted from 0
+  task automatic wait_response(input int unsigned number, output longint unsigned when);
+    longint unsigned begun = probe_now;
+    while (cpl_responses.size() <= number) begin
+      if (probe_now - begun > PROBE_TIMEOUT)
+        fail($sformatf("completion write %0d never came", number));
+      @(posedge clk);
+    end
+    when = cpl_responses[number];
+  endtask
+
+  function automatic logic irq_level_at(input longint unsigned when);
+    logic level = 1'b0;
+    foreach (irq_edges[i]) begin
+      if (irq_edges[i].when > when) break;
+      level = irq_edges[i].level;
+    end
+    return level;
+  endfunction
+
+  function automatic int unsigned irq_edges_in(input longint unsigned from,
+                                               input longint unsigned to);
+    int unsigned count = 0;
+    foreach (irq_edges[i]) if (irq_edges[i].when >= from && irq_edges[i].when <= to) count++;
+    return count;
+  endfunction
+
+  // Checks that irq first shows a level in exactly the given cycle
+  task automatic expect_edge(input logic level, input longint unsigned when, input string what);
+    longint unsigned seen = 0;
+    wait_probe(when + 2);
+    if (irq_level_at(when - 1) === !level && irq_level_at(when) === level) return;
+    foreach (irq_edges[i]) begin
+      if (irq_edges[i].when + 64 >= when && irq_edges[i].level === level && seen == 0) begin
+        seen = irq_edges[i].when;
+      end
+    end
+    if (seen == 0) fail($sformatf("%s: irq never went %0d near cycle %0d", what, level, when));
+    fail($sformatf("%s: irq went %0d at cycle %0d, expected %0d", what, level, seen, when));
+  endtask
+
+  task automatic wait_not_busy(input longint unsigned timeout);
+    logic [31:0] value;
+    longint unsigned begun = probe_now;
+    do begin
+      u_axil.read_ok(R_STATUS, value);
+      if (probe_now - begun > timeout) fail("STATUS.BUSY still set");
+    end while ((value & STATUS_BUSY) != 0);
+  endtask
+
+  // ===========================================================================
+  // Phase after wraps and ring restarts
+  // ===========================================================================
+  // One decode job, and its record checked in the given slot and phase
+  task automatic phase_step(input logic [31:0] tag, input int unsigned slot, input bit phase);
+    record_t record;
+    void'(post_plain(0, tag));
+    u_drv.doorbell(0);
+    u_drv.wait_records(u_drv.consumed + 1, JOB_TIMEOUT);
+    record = u_mem.mem.read_record(u_drv.record_address(slot));
+    if (record[31:0] !== tag) begin
+      fail($sformatf("record of tag %08h not in slot %0d (tag %08h there)", tag, slot, record[31:0]
+           ));
+    end
+    if (record[PHASE_BIT] !== phase) begin
+      fail($sformatf(
+           "record of tag %08h in slot %0d has phase %0d, expected %0d",
+           tag,
+           slot,
+           record[PHASE_BIT],
+           phase
+           ));
+    end
+    expect_field(R_CPL_PROD, 32'((slot + 1) % u_drv.cpl_size()), 32'hFFFF,
+                 "CPL_PROD after a record");
+  endtask
+
+  task automatic stop_rings();
+    u_drv.enable_ring(0, 1'b0);
+    u_drv.enable_ring(1, 1'b0);
+    wait_ctrl_idle(0, JOB_TIMEOUT);
+    wait_not_busy(JOB_TIMEOUT);
+  endtask
+
+  task automatic resume_rings();
+    u_drv.enable_ring(0, 1'b1);
+    u_drv.enable_ring(1, 1'b1);
+  endtask
+
+  // A completion ring of two wraps on every second record, so its phase is 0
+  // on odd passes. Each accepted BASE or SIZE write is made with the phase at
+  // 0 and must restart it at 1 in slot 0.
+  task automatic test_cpl_phase_restart();
+    localparam longint unsigned MOVED_CPL = CPL_RING + 64'h0000_0001_0000_0000;
+    logic            [31:0] tag = 32'hFA_0000;
+    int unsigned            log_from;
+    record_t                untouched;
+    longint unsigned        first_read;
+
+    u_mem.log_ar = 1'b1;
+    start_rings(2, 2, 1);
+
+    // Seven records, phases 1 1 0 0 1 1 0
+    for (int i = 0; i < 7; i++) phase_step(tag++, i % 2, ((i / 2) % 2) == 0);
+
+    // Same CPL_SIZE and DEC_SIZE again, with the decode ring at index 3
+    stop_rings();
+    expect_field(R_DEC_PROD, 32'h3, 32'hFFFF, "DEC_PROD before the restart");
+    u_drv.reg_write(R_CPL_SIZE, 32'h1);
+    u_drv.reg_write(R_DEC_SIZE, 32'h2);
+    expect_reg(R_CPL_PROD, 32'h0, "CPL_PROD after CPL_SIZE");
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS after CPL_SIZE");
+    expect_reg(R_DEC_PROD, 32'h0, "DEC_PROD after DEC_SIZE");
+    expect_reg(R_DEC_CONS, 32'h0, "DEC_CONS after DEC_SIZE");
+    u_mem.mem.fill(CPL_RING, 2 * CPL_BYTES, 8'h00);
+    log_from = u_mem.ar_log.size();
+    resume_rings();
+    phase_step(tag++, 0, 1'b1);
+    first_read = 0;
+    for (int i = int'(log_from); i < u_mem.ar_log.size(); i++) begin
+      if (u_mem.ar_log[i].id == RID_DESC && first_read == 0) first_read = u_mem.ar_log[i].addr;
+    end
+    if (first_read != DEC_RING) begin
+      fail(
+          $sformatf(
+          "first descriptor read after DEC_SIZE at %012h, not slot 0 at %012h", first_read, DEC_RING
+          ));
+    end
+    phase_step(tag++, 1, 1'b1);
+    phase_step(tag++, 0, 1'b0);
+
+    // A CPL_SIZE of 0 is ignored and restarts nothing
+    stop_rings();
+    u_drv.reg_write(R_CPL_SIZE, 32'h0);
+    expect_reg(R_CPL_SIZE, 32'h1, "CPL_SIZE after a write of 0");
+    expect_reg(R_CPL_PROD, 32'h1, "CPL_PROD after a CPL_SIZE of 0");
+    expect_reg(R_CPL_CONS, 32'h1, "CPL_CONS after a CPL_SIZE of 0");
+    resume_rings();
+    phase_step(tag++, 1, 1'b0);
+    phase_step(tag++, 0, 1'b1);
+    phase_step(tag++, 1, 1'b1);
+
+    // Same CPL_BASE_LO again, with slot 0 and phase 0 next
+    stop_rings();
+    u_drv.reg_write(R_CPL_BASE_LO, CPL_RING[31:0]);
+    expect_reg(R_CPL_PROD, 32'h0, "CPL_PROD after CPL_BASE_LO");
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS after CPL_BASE_LO");
+    resume_rings();
+    phase_step(tag++, 0, 1'b1);
+    phase_step(tag++, 1, 1'b1);
+    phase_step(tag++, 0, 1'b0);
+
+    // A new CPL_BASE_HI moves the ring, with slot 1 and phase 0 next
+    stop_rings();
+    untouched = u_mem.mem.read_record(CPL_RING + CPL_BYTES);
+    u_mem.mem.fill(MOVED_CPL, 2 * CPL_BYTES, 8'h00);
+    u_drv.reg_write(R_CPL_BASE_HI, MOVED_CPL[63:32]);
+    expect_reg(R_CPL_BASE_HI, 32'(MOVED_CPL[47:32]), "CPL_BASE_HI after the move");
+    expect_reg(R_CPL_PROD, 32'h0, "CPL_PROD after CPL_BASE_HI");
+    resume_rings();
+    for (int i = 0; i < 5; i++) phase_step(tag++, i % 2, ((i / 2) % 2) == 0);
+    if (u_mem.mem.read_record(CPL_RING + CPL_BYTES) != untouched) begin
+      fail("old completion ring written after the move");
+    end
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // CPL_CONS writes and the age counter
+  // ===========================================================================
+  // Writes that CPL_CONS ignores leave the age running, so TIMER still rises
+  // COAL_TIMEOUT + 6 cycles after the response that made P nonzero. Accepted
+  // writes, including one of the current value, restart it.
+  task automatic test_cpl_cons_ignored();
+    localparam int unsigned TIMEOUT = 200;
+    localparam int unsigned LOG2 = 3;
+    localparam int unsigned SIZE = 1 << LOG2;
+    longint unsigned response;
+    longint unsigned effect;
+    longint unsigned acked;
+    int unsigned     responses;
+
+    u_drv.auto_ack = 1'b0;
+    u_axil.no_gap  = 1'b1;
+    start_rings(4, 4, LOG2);
+    set_coalescing(0, TIMEOUT, IRQ_TIMER);
+
+    // Index of the ring size and indexes beyond CPL_PROD, with P = 1
+    responses = cpl_responses.size();
+    void'(post_plain(0, 32'hCC_0000));
+    u_drv.doorbell(0);
+    wait_response(responses, response);
+    timed_write(R_CPL_CONS, 32'(SIZE), effect);
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS of the ring size");
+    timed_write(R_CPL_CONS, 32'h2, effect);
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS two ahead with P = 1");
+    timed_write(R_CPL_CONS, 32'(SIZE - 1), effect);
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS seven ahead with P = 1");
+    if (effect >= response + PROD_LATENCY + TIMEOUT) fail("ignored CPL_CONS writes too late");
+    expect_edge(1'b1, response + TIMEOUT + 6, "TIMER after ignored CPL_CONS writes");
+
+    // Acknowledge, then a backward index and one beyond CPL_PROD, with P = 2
+    u_drv.wait_records(1, JOB_TIMEOUT);
+    timed_write(R_CPL_CONS, 32'h1, effect);
+    timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
+    expect_edge(1'b0, effect + 1, "TIMER cleared with nothing pending");
+    responses = cpl_responses.size();
+    void'(post_plain(0, 32'hCC_0001));
+    void'(post_plain(0, 32'hCC_0002));
+    u_drv.doorbell(0);
+    wait_response(responses, response);
+    timed_write(R_CPL_CONS, 32'h0, effect);
+    expect_reg(R_CPL_CONS, 32'h1, "CPL_CONS written backward");
+    timed_write(R_CPL_CONS, 32'h4, effect);
+    expect_reg(R_CPL_CONS, 32'h1, "CPL_CONS three ahead");
+    timed_write(R_CPL_CONS, 32'(SIZE + 1), effect);
+    expect_reg(R_CPL_CONS, 32'h1, "CPL_CONS above the ring size");
+    if (effect >= response + PROD_LATENCY + TIMEOUT) fail("ignored CPL_CONS writes too late");
+    expect_edge(1'b1, response + TIMEOUT + 6, "TIMER after a backward CPL_CONS write");
+
+    // The current index again restarts the age, as does a step of one
+    u_drv.wait_records(3, JOB_TIMEOUT);
+    expect_reg(R_CPL_PROD, 32'h3, "CPL_PROD with two pending");
+    timed_write(R_CPL_CONS, 32'h1, acked);
+    timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
+    expect_edge(1'b0, effect + 1, "TIMER cleared after the same CPL_CONS");
+    expect_edge(1'b1, acked + TIMEOUT + 2, "TIMER after the same CPL_CONS");
+    timed_write(R_CPL_CONS, 32'h2, acked);
+    timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
+    expect_edge(1'b0, effect + 1, "TIMER cleared after one acknowledgement");
+    expect_edge(1'b1, acked + TIMEOUT + 2, "TIMER after one acknowledgement");
+    expect_reg(R_CPL_CONS, 32'h2, "CPL_CONS after one acknowledgement");
+    timed_write(R_CPL_CONS, 32'h3, acked);
+    timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
+    expect_edge(1'b0, effect + 1, "TIMER cleared with every record acknowledged");
+    u_irq.expect_steady(1'b0, 2 * TIMEOUT, "no records pending");
+    u_axil.no_gap  = 1'b0;
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Coalescing thresholds at their edge values
+  // ===========================================================================
+  task automatic test_irq_coal_edges();
+    localparam int unsigned LOG2 = 3;
+    localparam int unsigned SIZE = 1 << LOG2;
+    longint unsigned response;
+    longint unsigned effect;
+    int unsigned     responses;
+
+    u_drv.auto_ack = 1'b0;
+    u_axil.no_gap  = 1'b1;
+    start_rings(4, 4, LOG2);
+
+    // COAL_COUNT at its reset value of 1: COUNT 6 cycles after the response
+    u_drv.reg_write(R_IRQ_MASK, IRQ_COUNT);
+    expect_reg(R_COAL_COUNT, 32'h1, "COAL_COUNT reset value");
+    responses = cpl_responses.size();
+    void'(post_plain(0, 32'hCE_0000));
+    u_drv.doorbell(0);
+    wait_response(responses, response);
+    expect_edge(1'b1, response + 6, "COUNT with COAL_COUNT 1");
+    idle(300);
+    expect_reg(R_IRQ_STATUS, IRQ_COUNT, "COUNT alone with COAL_TIMEOUT 0");
+    u_drv.wait_records(1, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'h1);
+    timed_write(R_IRQ_STATUS, IRQ_COUNT, effect);
+    expect_edge(1'b0, effect + 1, "COUNT cleared");
+
+    // COAL_TIMEOUT of 1: TIMER 7 cycles after the response
+    set_coalescing(0, 1, IRQ_TIMER);
+    responses = cpl_responses.size();
+    void'(post_plain(0, 32'hCE_0001));
+    u_drv.doorbell(0);
+    wait_response(responses, response);
+    expect_edge(1'b1, response + 7, "TIMER with COAL_TIMEOUT 1");
+    expect_reg(R_IRQ_STATUS, IRQ_TIMER, "TIMER alone with COAL_COUNT 0");
+    u_drv.wait_records(2, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'h2);
+    timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
+    expect_edge(1'b0, effect + 1, "TIMER cleared");
+
+    // Both thresholds 0: no cause with three records pending
+    set_coalescing(0, 0, 32'hF);
+    for (int i = 0; i < 3; i++) void'(post_plain(0, 32'hCE_0010 + i));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(5, JOB_TIMEOUT);
+    u_irq.expect_steady(1'b0, 500, "COAL_COUNT and COAL_TIMEOUT 0");
+    expect_reg(R_IRQ_STATUS, 32'h0, "no cause with both thresholds 0");
+
+    // A count written at or below P sets COUNT at once, one above it never
+    timed_write(R_COAL_COUNT, 32'h3, effect);
+    expect_edge(1'b1, effect + 2, "COAL_COUNT lowered to P");
+    timed_write(R_COAL_COUNT, 32'h4, effect);
+    timed_write(R_IRQ_STATUS, IRQ_COUNT, effect);
+    expect_edge(1'b0, effect + 1, "COUNT cleared with COAL_COUNT above P");
+
+    // A full ring holds size - 1 records, so a count of the size never holds
+    u_drv.reg_write(R_COAL_COUNT, 32'(SIZE));
+    for (int i = 0; i < 5; i++) void'(post_plain(0, 32'hCE_0020 + i));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(1, JOB_TIMEOUT);
+    u_irq.expect_steady(1'b0, 1000, "COAL_COUNT of the ring size");
+    expect_reg(R_CPL_PROD, 32'h1, "CPL_PROD of a full ring");
+    expect_reg(R_IRQ_STATUS, 32'h0, "COUNT with COAL_COUNT of the ring size");
+    timed_write(R_COAL_COUNT, 32'(SIZE - 1), effect);
+    expect_edge(1'b1, effect + 2, "COAL_COUNT of a full ring");
+    u_drv.reg_write(R_COAL_COUNT, 32'h0);
+    timed_write(R_IRQ_STATUS, IRQ_COUNT, effect);
+    expect_edge(1'b0, effect + 1, "COUNT cleared with COAL_COUNT 0");
+
+    // A timeout written below the age sets TIMER at once, the largest never
+    timed_write(R_COAL_TIMEOUT, 32'h5, effect);
+    expect_edge(1'b1, effect + 2, "COAL_TIMEOUT lowered below the age");
+    expect_reg(R_IRQ_STATUS, IRQ_TIMER, "TIMER after COAL_TIMEOUT 5");
+    u_drv.reg_write(R_COAL_TIMEOUT, 32'hFF_FFFF);
+    timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
+    expect_edge(1'b0, effect + 1, "TIMER cleared with the largest COAL_TIMEOUT");
+    u_irq.expect_steady(1'b0, 1000, "largest COAL_TIMEOUT");
+    u_axil.no_gap  = 1'b0;
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // IRQ_MASK while causes are pending
+  // ===========================================================================
+  task automatic test_irq_mask_pending();
+    localparam logic [31:0] CAUSES = IRQ_COUNT | IRQ_TIMER | IRQ_ERROR;
+    logic [31:0] bits[3] = '{IRQ_COUNT, IRQ_TIMER, IRQ_ERROR};
+    longint unsigned effect;
+
+    u_drv.auto_ack = 1'b0;
+    u_axil.no_gap  = 1'b1;
+    start_rings(4, 4, 3);
+    set_coalescing(1, 50, 32'h0);
+
+    // An error record and an OK record set every cause with irq masked
+    void'(post_bad(0, 32'hAA_0000));
+    void'(post_plain(0, 32'hAA_0001));
+    u_drv.doorbell(0);
+    u_drv.wait_prod(2, JOB_TIMEOUT);
+    u_irq.expect_steady(1'b0, 100, "every cause masked");
+    expect_reg(R_IRQ_STATUS, CAUSES, "causes while masked");
+
+    // Each cause alone reaches irq one cycle after its mask bit
+    foreach (bits[i]) begin
+      timed_write(R_IRQ_MASK, bits[i], effect);
+      expect_edge(1'b1, effect + 1, $sformatf("mask %01h set", bits[i]));
+      timed_write(R_IRQ_MASK, 32'h0, effect);
+      expect_edge(1'b0, effect + 1, $sformatf("mask %01h cleared", bits[i]));
+    end
+    u_drv.reg_write(R_IRQ_MASK, IRQ_CPL_WRITE);
+    u_irq.expect_steady(1'b0, 50, "CPL_WRITE mask without a write error");
+    timed_write(R_IRQ_MASK, 32'hF, effect);
+    expect_edge(1'b1, effect + 1, "every mask bit set");
+    expect_reg(R_IRQ_STATUS, CAUSES, "causes unchanged by the mask");
+
+    // Clearing while the conditions hold changes nothing
+    u_irq.hold(1'b1, "causes cleared while they hold");
+    u_drv.reg_write(R_IRQ_STATUS, CAUSES);
+    idle(20);
+    expect_reg(R_IRQ_STATUS, CAUSES, "causes cleared while they hold");
+
+    // After the acknowledgement ERROR alone keeps irq up, until it is masked
+    u_drv.wait_records(2, JOB_TIMEOUT);
+    u_drv.reg_write(R_CPL_CONS, 32'h2);
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_COUNT | IRQ_TIMER);
+    idle(20);
+    expect_reg(R_IRQ_STATUS, IRQ_ERROR, "ERROR left after the acknowledgement");
+    u_irq.release_hold();
+    timed_write(R_IRQ_MASK, IRQ_COUNT | IRQ_TIMER, effect);
+    expect_edge(1'b0, effect + 1, "ERROR masked");
+    timed_write(R_IRQ_MASK, 32'hF, effect);
+    expect_edge(1'b1, effect + 1, "ERROR unmasked");
+    timed_write(R_IRQ_STATUS, IRQ_ERROR, effect);
+    expect_edge(1'b0, effect + 1, "ERROR cleared");
+    expect_reg(R_IRQ_STATUS, 32'h0, "every cause cleared");
+    u_axil.no_gap  = 1'b0;
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // W1C of TIMER against its own condition
+  // ===========================================================================
+  // Each step acknowledges one record, which restarts the age, and then clears
+  // TIMER near the cycle its condition holds again. A clear that takes effect
+  // while the condition is still false drops irq until TIMER is set again, for
+  // 1 - k cycles, where k is the clear's handshake less that of CPL_CONS and
+  // COAL_TIMEOUT. From k = 1 on the clear comes too late and irq stays high.
+  task automatic test_irq_w1c_race();
+    localparam int unsigned TIMEOUT = 40;
+    localparam int unsigned JOBS = 12;
+    localparam int FIRST_OFFSET = -5;
+    localparam int LAST_OFFSET = 4;
+    longint unsigned       acked;
+    longint unsigned       cleared;
+    longint unsigned       called;
+    longint unsigned       lead;
+    longint unsigned       rise;
+    longint                k;
+    logic            [1:0] resp;
+    bit                    hit     [longint];
+
+    u_drv.auto_ack = 1'b0;
+    u_axil.no_gap  = 1'b1;
+    start_rings(4, 4, 4);
+    set_coalescing(0, TIMEOUT, IRQ_TIMER);
+    for (int i = 0; i < JOBS; i++) void'(post_plain(0, 32'hAC_0000 + i));
+    u_drv.doorbell(0);
+    u_drv.wait_records(JOBS, JOB_TIMEOUT);
+    u_irq.wait_level(1'b1, 4 * TIMEOUT, "TIMER with every record pending");
+
+    for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) begin
+      // Acknowledge one record and time the write path
+      called = probe_now;
+      timed_write(R_CPL_CONS, 32'(offset - FIRST_OFFSET + 1), acked);
+      lead = acked - WRITE_EFFECT - called;
+
+      // Clear TIMER with its handshake near CPL_CONS + COAL_TIMEOUT + offset
+      wait_probe(acked - WRITE_EFFECT + longint'(TIMEOUT) + longint'(offset) - lead);
+      u_axil.write(R_IRQ_STATUS, IRQ_TIMER, 4'hF, resp);
+      if (resp !== RESP_OKAY) fail("IRQ_STATUS write not OKAY");
+      cleared = reg_handshakes[reg_handshakes.size()-1] + WRITE_EFFECT;
+      k = longint'(cleared) - longint'(acked) - longint'(TIMEOUT);
+      hit[k] = 1'b1;
+      rise = acked + TIMEOUT + 2;
+      wait_probe(rise + 20);
+      if (k <= 0) begin
+        expect_edge(1'b0, cleared + 1, $sformatf("TIMER cleared at k = %0d", k));
+        expect_edge(1'b1, rise, $sformatf("TIMER set again after a clear at k = %0d", k));
+        if (irq_edges_in(acked, rise + 20) != 2) begin
+          fail($sformatf(
+               "%0d irq edges around a clear at k = %0d", irq_edges_in(acked, rise + 20), k));
+        end
+      end else if (irq_edges_in(acked, rise + 20) != 0) begin
+        fail($sformatf("irq dropped by a clear at k = %0d, after the condition held", k));
+      end
+      expect_reg(R_IRQ_STATUS, IRQ_TIMER, $sformatf("TIMER after a clear at k = %0d", k));
+    end
+    if (!hit.exists(0) || !hit.exists(1)) fail("the clears missed k = 0 or k = 1");
+    note($sformatf("clears landed at %0d values of k", hit.num()));
+    u_axil.no_gap  = 1'b0;
+    u_drv.auto_ack = 1'b1;
+    u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+    u_drv.reg_write(R_IRQ_STATUS, IRQ_TIMER);
+    u_irq.wait_level(1'b0, IRQ_SLACK, "TIMER cleared with every record acknowledged");
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Dispatch of the probes
+  // ===========================================================================
+  initial begin
+    @(start);
+    if (selected == "cpl_phase_restart") begin
+      test_cpl_phase_restart();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cpl_cons_ignored") begin
+      test_cpl_cons_ignored();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "irq_coal_edges") begin
+      test_irq_coal_edges();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "irq_mask_pending") begin
+      test_irq_mask_pending();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "irq_w1c_race") begin
+      test_irq_w1c_race();
       finished = 1'b1;
     end
   end
