@@ -81,9 +81,11 @@ keep:
 keep-synth:
 	rm -rf $(KEEP_DIR)
 	mkdir -p $(KEEP_DIR)
-	for report in synth_stat.txt timing_1_synth.rpt units_1_synth.rpt; do \
+	for report in timing_1_synth.rpt units_1_synth.rpt; do \
 	  sed '/^Found gzip magic/d' $(KEEP_REPORTS)/$$report > $(KEEP_DIR)/$$report || exit 1; \
 	done
+	sed -n '/^timing: /,$$p' $(KEEP_LOGS)/timing_1_synth.log > $(KEEP_DIR)/timing_1_synth.txt
+	test -s $(KEEP_DIR)/timing_1_synth.txt
 	$(KEEP_TAIL)
 
 # Stage to time (1_synth, 2_1_floorplan or 3_place)
