@@ -4,6 +4,7 @@
 
 module ptd_agu_tb;
   import ptd_pkg::*;
+  import ptd_qpp_tb_pkg::*;
 
   localparam int CLOCK_HALF = 5;
   localparam int PREP_LIMIT = 100;
@@ -69,53 +70,6 @@ module ptd_agu_tb;
     $display("FAIL [%0d] %s", cycle, message);
   endtask
 
-  function automatic int rand_range(input int low, input int high);
-    return low + int'($urandom % unsigned'(high - low + 1));
-  endfunction
-
-  function automatic int gcd(input int a, input int b);
-    while (b != 0) begin
-      int r;
-      r = a % b;
-      a = b;
-      b = r;
-    end
-    return a;
-  endfunction
-
-  // Product of the distinct primes of n
-  function automatic int radical(input int n);
-    int r;
-    r = 1;
-    for (int p = 2; p * p <= n; p++) begin
-      if (n % p == 0) begin
-        r *= p;
-        while (n % p == 0) n /= p;
-      end
-    end
-    if (n > 1) r *= n;
-    return r;
-  endfunction
-
-  function automatic int qpp(input int k, input int f1, input int f2, input int j);
-    longint value;
-    value = (longint'(f1) * j + longint'(f2) * j * j) % longint'(k);
-    return int'(value);
-  endfunction
-
-  // Bank map of the plan, written with divisions
-  function automatic int subbank_of(input int a, input int k, input int windows);
-    int steps;
-    int rows;
-    int window;
-    int pair;
-    steps  = k / windows;
-    rows   = (k + 15) / 16;
-    window = a / steps;
-    pair   = (a - window * steps) / 2;
-    return 2 * (window * (8 / windows) + pair / rows) + a % 2;
-  endfunction
-
   function automatic job_t base_job(input int k, input int windows);
     job_t job;
     job            = '0;
@@ -140,11 +94,8 @@ module ptd_agu_tb;
     job_t job;
     int   f1;
     int   f2;
-    int   step;
-    job  = base_job(k, windows);
-    step = radical(k);
-    do f1 = rand_range(1, k - 1); while (gcd(f1, k) != 1);
-    f2           = ($urandom % 8 == 0) ? 0 : step * rand_range(0, k / step - 1);
+    job = base_job(k, windows);
+    draw_qpp(k, f1, f2);
     job.ilv_mode = ILV_QPP;
     job.f1       = k_t'(f1);
     job.f2       = k_t'(f2);
@@ -556,12 +507,6 @@ module ptd_agu_tb;
       end
     join
   endtask
-
-  function automatic int legal_windows(input int k);
-    int windows;
-    do windows = 1 << rand_range(0, 3); while ((k / windows) % 2 != 0 || k % windows != 0);
-    return windows;
-  endfunction
 
   // Tables good and bad, failed tokens, QPP jobs between, backpressure
   task automatic test_table();

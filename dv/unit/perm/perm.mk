@@ -9,7 +9,7 @@ PERM_SRC   := rtl/ptd_pkg.sv rtl/ptd_half_if.sv rtl/ptd_addr_if.sv rtl/ptd_ext_r
               rtl/ptd_perm_blocked.sv \
               rtl/ptd_perm_net.sv rtl/ptd_ext_hd_port.sv rtl/ptd_ext_soft.sv rtl/ptd_ext_store.sv \
               rtl/chk/ptd_perm_net_chk.sv rtl/chk/ptd_ext_store_chk.sv rtl/chk/ptd_soft_rd_chk.sv \
-              dv/unit/perm/ptd_perm_tb.sv
+              dv/unit/common/ptd_qpp_tb_pkg.sv dv/unit/perm/ptd_perm_tb.sv
 
 # Test and seed of each run, in the default build and in the build without
 # soft output

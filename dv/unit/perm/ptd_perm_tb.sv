@@ -6,6 +6,7 @@ module ptd_perm_tb #(
     parameter bit SOFT_OUT_EN = 1'b1
 );
   import ptd_pkg::*;
+  import ptd_qpp_tb_pkg::*;
 
   localparam int CLOCK_HALF = 5;
   localparam int STALL_LIMIT = 20000;
@@ -98,78 +99,15 @@ module ptd_perm_tb #(
     $display("FAIL [%0d] %s", cycle, message);
   endtask
 
-  function automatic int rand_range(input int low, input int high);
-    return low + int'($urandom % unsigned'(high - low + 1));
-  endfunction
-
-  function automatic int gcd(input int a, input int b);
-    while (b != 0) begin
-      int r;
-      r = a % b;
-      a = b;
-      b = r;
-    end
-    return a;
-  endfunction
-
-  function automatic int radical(input int n);
-    int r;
-    r = 1;
-    for (int p = 2; p * p <= n; p++) begin
-      if (n % p == 0) begin
-        r *= p;
-        while (n % p == 0) n /= p;
-      end
-    end
-    if (n > 1) r *= n;
-    return r;
-  endfunction
-
-  // Bank map of the plan, written with divisions
-  function automatic int subbank_of(input int a, input int k, input int windows);
-    int steps;
-    int rows;
-    int window;
-    int pair;
-    steps  = k / windows;
-    rows   = (k + 15) / 16;
-    window = a / steps;
-    pair   = (a - window * steps) / 2;
-    return 2 * (window * (8 / windows) + pair / rows) + a % 2;
-  endfunction
-
-  function automatic int row_of(input int a, input int k, input int windows);
-    int steps;
-    int rows;
-    int window;
-    int pair;
-    steps  = k / windows;
-    rows   = (k + 15) / 16;
-    window = a / steps;
-    pair   = (a - window * steps) / 2;
-    return pair % rows;
-  endfunction
-
-  function automatic int legal_windows(input int k);
-    int windows;
-    do windows = 1 << rand_range(0, 3); while ((k / windows) % 2 != 0 || k % windows != 0);
-    return windows;
-  endfunction
-
   function automatic job_spec_t qpp_spec(input int k, input int windows);
     job_spec_t spec;
     int        f1;
     int        f2;
-    int        step;
     spec.k          = k;
     spec.windows    = windows;
     spec.table_mode = 1'b0;
-    step            = radical(k);
-    do f1 = rand_range(1, k - 1); while (gcd(f1, k) != 1);
-    f2 = ($urandom % 8 == 0) ? 0 : step * rand_range(0, k / step - 1);
-    for (int j = 0; j < k; j++) begin
-      spec.order.push_back(int'((longint'(f1) * j + longint'(f2) * j * j) % longint'(k)));
-    end
+    draw_qpp(k, f1, f2);
+    for (int j = 0; j < k; j++) spec.order.push_back(qpp(k, f1, f2, j));
     return spec;
   endfunction
 
