@@ -80,6 +80,7 @@ elab-minimal:
 # is reported as XFAIL and does not fail the run
 TESTS := test-regs test-ram test-siso test-dma test-derm test-array test-enc test-agu test-perm test-jq test-model test-top
 
+include dv/unit/common/unit.mk
 include dv/unit/siso/siso.mk
 include dv/unit/dma/dma.mk
 include dv/unit/derm/derm.mk

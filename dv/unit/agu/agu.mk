@@ -17,12 +17,4 @@ test-agu:
 	mkdir -p $(AGU_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(AGU_BUILD)/obj --top-module ptd_agu_tb $(AGU_SRC) \
 	  > $(AGU_BUILD)/build.log
-	@status=0; for run in $(AGU_RUNS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(AGU_BUILD)/$$test-$$seed.log; \
-	  $(AGU_BUILD)/obj/Vptd_agu_tb $(VSIM_RUN) +test=$$test +seed=$$seed > $$log 2>&1; \
-	  if grep -q "^PASS agu $$test" $$log && ! grep -q "FAIL\|%Error" $$log; then \
-	    echo "PASS agu $$test seed $$seed"; \
-	  else \
-	    echo "FAIL agu $$test seed $$seed"; tail -n 20 $$log; status=1; \
-	  fi; \
-	done; exit $$status
+	$(call unit_seed_runs,agu,agu,$(AGU_BUILD)/obj/Vptd_agu_tb,$(AGU_BUILD)/,$(AGU_RUNS))

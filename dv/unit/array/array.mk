@@ -85,10 +85,8 @@ test-array: $(ARRAY_SIM) $(ARRAY_BUILD)/vectors.stamp
 		set -- $$(echo $$test | tr ':' ' '); \
 		name=$$1; vec=$$2; seed=$$3; rd=$$4; wr=$$5; out=$$6; agu=$$7; budget=$$8; latency=$${9:-4}; \
 		log=$(ARRAY_BUILD)/$$name.log; \
-		$(ARRAY_SIM) +vectors=$(ARRAY_BUILD)/$$vec.vec +seed=$$seed +rd_percent=$$rd \
-			+wr_percent=$$wr +out_percent=$$out +agu_percent=$$agu +budget=$$budget +rd_latency=$$latency \
-			+verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 || \
-			{ tail -20 $$log; echo "FAIL array $$name"; exit 1; }; \
-		grep -q '^PASS' $$log || { tail -20 $$log; echo "FAIL array $$name"; exit 1; }; \
+		$(call unit_stop_on_fail,array,$$name,$$log,$(ARRAY_SIM) +vectors=$(ARRAY_BUILD)/$$vec.vec \
+			+seed=$$seed +rd_percent=$$rd +wr_percent=$$wr +out_percent=$$out +agu_percent=$$agu \
+			+budget=$$budget +rd_latency=$$latency +verilator+seed+$$seed +verilator+rand+reset+2); \
 		echo "PASS array $$name: $$(grep -h '^budget' $$log)"; \
 	done

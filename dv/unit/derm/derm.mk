@@ -121,11 +121,9 @@ define derm_run
 		name=$${run%%:*}; rest=$${run#*:}; list=$${rest%%:*}; rest=$${rest#*:}; \
 		seed=$${rest%%:*}; rest=$${rest#*:}; stall=$${rest%%:*}; rest=$${rest#*:}; \
 		lat_min=$${rest%%:*}; lat_max=$${rest#*:}; log=$(DERM_BUILD)/$$name.log; \
-		$(1) +cases=$(DERM_BUILD)/cases/$$list.txt +seed=$$seed +stall=$$stall \
-			+lat_min=$$lat_min +lat_max=$$lat_max +verilator+seed+$$seed \
-			+verilator+rand+reset+2 > $$log 2>&1 || \
-			{ tail -20 $$log; echo "FAIL derm $$name"; exit 1; }; \
-		grep -q '^PASS' $$log || { tail -20 $$log; echo "FAIL derm $$name"; exit 1; }; \
+		$(call unit_stop_on_fail,derm,$$name,$$log,$(1) +cases=$(DERM_BUILD)/cases/$$list.txt \
+			+seed=$$seed +stall=$$stall +lat_min=$$lat_min +lat_max=$$lat_max \
+			+verilator+seed+$$seed +verilator+rand+reset+2); \
 		grep -h '^INFO' $$log || true; \
 		echo "PASS derm $$name: $$(grep -h '^PASS' $$log | sed 's/^PASS derm: //')"; \
 	done
@@ -135,10 +133,8 @@ define output_run
 	@set -e; for run in $(2); do \
 		name=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; stall=$${rest#*:}; \
 		log=$(DERM_BUILD)/$$name.log; \
-		$(1) +seed=$$seed +stall=$$stall +lat_min=2 +lat_max=40 \
-			+verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 || \
-			{ tail -20 $$log; echo "FAIL derm $$name"; exit 1; }; \
-		grep -q '^PASS' $$log || { tail -20 $$log; echo "FAIL derm $$name"; exit 1; }; \
+		$(call unit_stop_on_fail,derm,$$name,$$log,$(1) +seed=$$seed +stall=$$stall \
+			+lat_min=2 +lat_max=40 +verilator+seed+$$seed +verilator+rand+reset+2); \
 		echo "PASS derm $$name: $$(grep -h '^PASS' $$log | sed 's/^PASS output: //')"; \
 	done
 endef

@@ -23,15 +23,7 @@ define perm_runs
 	  $(VERILATOR) $(VSIM_FLAGS) -Mdir $(PERM_BUILD)/$(1) --top-module ptd_perm_tb $(2) $(PERM_SRC) \
 	    > $(PERM_BUILD)/$(1).log 2>&1 || { tail -n 20 $(PERM_BUILD)/$(1).log; exit 1; }; \
 	fi
-	@status=0; for run in $(3); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(PERM_BUILD)/$(1)-$$test-$$seed.log; \
-	  $(PERM_BUILD)/$(1)/Vptd_perm_tb $(VSIM_RUN) +test=$$test +seed=$$seed > $$log 2>&1; \
-	  if grep -q "^PASS perm $$test" $$log && ! grep -q "FAIL\|%Error" $$log; then \
-	    echo "PASS perm $(1) $$test seed $$seed"; \
-	  else \
-	    echo "FAIL perm $(1) $$test seed $$seed"; tail -n 20 $$log; status=1; \
-	  fi; \
-	done; exit $$status
+	$(call unit_seed_runs,perm,perm $(1),$(PERM_BUILD)/$(1)/Vptd_perm_tb,$(PERM_BUILD)/$(1)-,$(3))
 endef
 
 .PHONY: test-perm

@@ -65,10 +65,8 @@ test-siso: $(SISO_SIM) $(SISO_BUILD)/vectors.stamp
 		name=$$(echo $$test | cut -d: -f1); seed=$$(echo $$test | cut -d: -f2); \
 		en=$$(echo $$test | cut -d: -f3); extra=$$(echo $$test | cut -d: -f4- | tr ':' ' '); \
 		log=$(SISO_BUILD)/$$name.log; \
-		$(SISO_SIM) +vectors=$(SISO_BUILD)/$$name.vec +seed=$$seed +en_percent=$$en $$extra \
-			+verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 || \
-			{ tail -20 $$log; echo "FAIL siso $$name"; exit 1; }; \
-		grep -q '^PASS' $$log || { tail -20 $$log; echo "FAIL siso $$name"; exit 1; }; \
+		$(call unit_stop_on_fail,siso,$$name,$$log,$(SISO_SIM) +vectors=$(SISO_BUILD)/$$name.vec \
+			+seed=$$seed +en_percent=$$en $$extra +verilator+seed+$$seed +verilator+rand+reset+2); \
 		echo "PASS siso $$name: $$(grep -h '^bound checker\|^largest' $$log | tr '\n' ' ')"; \
 	done
 	@set -e; for test in $(SISO_FAIL_TESTS); do \
