@@ -2,10 +2,6 @@
 # array.mk : decode stage unit test (iteration control and SISO array)
 # =============================================================================
 
-BUILD     ?= build
-PYTHON    ?= python3
-VERILATOR ?= verilator
-
 ARRAY_DIR   := dv/unit/array
 ARRAY_BUILD := $(BUILD)/array
 
@@ -21,15 +17,7 @@ ARRAY_RTL := \
 	rtl/ptd_ext_rd_if.sv \
 	rtl/ptd_ext_wr_if.sv \
 	rtl/ptd_ram_1r1w.sv \
-	rtl/ptd_siso_labels.sv \
-	rtl/ptd_siso_bmu.sv \
-	rtl/ptd_siso_acs4.sv \
-	rtl/ptd_siso_fwd.sv \
-	rtl/ptd_siso_bwd.sv \
-	rtl/ptd_siso_swbuf.sv \
-	rtl/ptd_siso_llr.sv \
-	rtl/ptd_siso_scale.sv \
-	rtl/ptd_siso_engine.sv \
+	$(SISO_ENGINE_RTL) \
 	rtl/ptd_array_tail.sv \
 	rtl/ptd_array_rowbuf.sv \
 	rtl/ptd_array_fetch.sv \

@@ -2,10 +2,6 @@
 # derm.mk : de-rate-matcher, channel store and output stage unit tests
 # =============================================================================
 
-BUILD     ?= build
-PYTHON    ?= python3
-VERILATOR ?= verilator
-
 DERM_DIR   := dv/unit/derm
 DERM_BUILD := $(BUILD)/derm
 

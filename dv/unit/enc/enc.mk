@@ -2,10 +2,6 @@
 # enc.mk : encoder and rate matcher unit testbench
 # =============================================================================
 
-BUILD     ?= build
-PYTHON    ?= python3
-VERILATOR ?= verilator
-
 ENC_DIR   := dv/unit/enc
 ENC_BUILD := $(BUILD)/enc
 

@@ -2,16 +2,11 @@
 # siso.mk : SISO engine unit test
 # =============================================================================
 
-BUILD     ?= build
-PYTHON    ?= python3
-VERILATOR ?= verilator
-
 SISO_DIR   := dv/unit/siso
 SISO_BUILD := $(BUILD)/siso
 
-SISO_RTL := \
-	rtl/ptd_pkg.sv \
-	rtl/ptd_siso_pkg.sv \
+# Engine sources, also built by the array bench
+SISO_ENGINE_RTL := \
 	rtl/ptd_siso_labels.sv \
 	rtl/ptd_siso_bmu.sv \
 	rtl/ptd_siso_acs4.sv \
@@ -20,7 +15,12 @@ SISO_RTL := \
 	rtl/ptd_siso_swbuf.sv \
 	rtl/ptd_siso_llr.sv \
 	rtl/ptd_siso_scale.sv \
-	rtl/ptd_siso_engine.sv \
+	rtl/ptd_siso_engine.sv
+
+SISO_RTL := \
+	rtl/ptd_pkg.sv \
+	rtl/ptd_siso_pkg.sv \
+	$(SISO_ENGINE_RTL) \
 	rtl/chk/ptd_siso_engine_chk.sv
 
 SISO_TB := $(SISO_DIR)/ptd_siso_engine_tb.sv
