@@ -369,26 +369,36 @@ module ptd_axi_mem_bfm
   end
 
   // ===========================================================================
-  // Read side
+  // Answer order
   // ===========================================================================
   int unsigned pick_list[$];
 
-  function automatic bit choose_read(output int unsigned id);
+  // Takes the oldest burst whose answer is due, or with reordering any of
+  // them; returns 0 when none is due
+  function automatic bit pick_due(ref burst_t queue[IDS][$], output int unsigned id);
     int unsigned best_order;
     pick_list.delete();
     id         = 0;
     best_order = '1;
     for (int i = 0; i < IDS; i++) begin
-      if (rd_queue[i].size() != 0 && rd_queue[i][0].due <= cycle) begin
+      if (queue[i].size() != 0 && queue[i][0].due <= cycle) begin
         pick_list.push_back(i);
-        if (rd_queue[i][0].order < best_order) begin
-          best_order = rd_queue[i][0].order;
+        if (queue[i][0].order < best_order) begin
+          best_order = queue[i][0].order;
           id         = i;
         end
       end
     end
     if (pick_list.size() == 0) return 1'b0;
     if (reorder) id = pick_list[$urandom_range(pick_list.size()-1, 0)];
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Read side
+  // ===========================================================================
+  function automatic bit choose_read(output int unsigned id);
+    if (!pick_due(rd_queue, id)) return 1'b0;
     if (rd_sent[id] == 0) begin
       for (int i = 0; i < IDS; i++) begin
         if (i != int'(id) && rd_queue[i].size() != 0 && rd_sent[i] == 0 &&
@@ -506,21 +516,7 @@ module ptd_axi_mem_bfm
   // Write side
   // ===========================================================================
   function automatic bit choose_response(output int unsigned id);
-    int unsigned best_order;
-    pick_list.delete();
-    id         = 0;
-    best_order = '1;
-    for (int i = 0; i < IDS; i++) begin
-      if (b_queue[i].size() != 0 && b_queue[i][0].due <= cycle) begin
-        pick_list.push_back(i);
-        if (b_queue[i][0].order < best_order) begin
-          best_order = b_queue[i][0].order;
-          id         = i;
-        end
-      end
-    end
-    if (pick_list.size() == 0) return 1'b0;
-    if (reorder) id = pick_list[$urandom_range(pick_list.size()-1, 0)];
+    if (!pick_due(b_queue, id)) return 1'b0;
     for (int i = 0; i < IDS; i++) begin
       if (i != int'(id) && b_queue[i].size() != 0 && b_queue[i][0].order < b_queue[id][0].order)
       begin
