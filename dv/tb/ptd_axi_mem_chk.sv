@@ -96,6 +96,19 @@ module ptd_axi_mem_chk
     return rd_counted[slot] == nth ? err_resp : RESP_OKAY;
   endfunction
 
+  // Request of a burst the memory accepts, with the error injected into it
+  function automatic request_t accepted(input bit write, input logic [ID_W-1:0] id,
+                                        input logic [ADDR_W-1:0] addr, input logic [7:0] len);
+    request_t request;
+    request.serial    = serial_next++;
+    request.id        = id;
+    request.addr      = 64'(addr);
+    request.beats     = 9'(len) + 9'd1;
+    request.forced    = injected(write, int'(id));
+    request.responses = '0;
+    return request;
+  endfunction
+
   function automatic string request_text(input string channel, input int unsigned id,
                                          input request_t request);
     return $sformatf(
@@ -260,24 +273,12 @@ module ptd_axi_mem_chk
 
       // Requests
       if (arvalid && arready) begin
-        request_t request;
-        request.serial    = serial_next++;
-        request.id        = arid;
-        request.addr      = 64'(araddr);
-        request.beats     = 9'(arlen) + 9'd1;
-        request.forced    = injected(1'b0, int'(arid));
-        request.responses = '0;
-        reads[arid].push_back(request);
+        reads[arid].push_back(accepted(1'b0, arid, araddr, arlen));
         read_bursts++;
       end
       if (awvalid && awready) begin
         request_t request;
-        request.serial    = serial_next++;
-        request.id        = awid;
-        request.addr      = 64'(awaddr);
-        request.beats     = 9'(awlen) + 9'd1;
-        request.forced    = injected(1'b1, int'(awid));
-        request.responses = '0;
+        request = accepted(1'b1, awid, awaddr, awlen);
         if (request.forced != RESP_OKAY) request.responses[request.forced] = 1'b1;
         aw_queue.push_back(request);
         write_bursts++;
