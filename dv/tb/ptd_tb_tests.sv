@@ -54,6 +54,12 @@ module ptd_tb_tests
     return index;
   endfunction
 
+  // Zero-data job with its buffers checked at the end of the test
+  function automatic int unsigned post_zero(input int ring, inout desc_t d);
+    pool.attach_zero(d, 1'b1);
+    return submit_zero(ring, d);
+  endfunction
+
   // K = 41 fails the K check; the encode ring of a build without the encoder
   // fails earlier on OP
   function automatic int unsigned post_bad(input int ring, input logic [31:0] tag);
@@ -74,8 +80,7 @@ module ptd_tb_tests
     desc_t d;
     if (plain_bad || (ring == 1 && !ENCODER_EN)) return post_bad(ring, tag);
     d = ring == 0 ? desc_decode_k40(tag, 0, 0) : desc_encode_k40(tag);
-    pool.attach_zero(d, 1'b1);
-    return submit_zero(ring, d);
+    return post_zero(ring, d);
   endfunction
 
   // ===========================================================================
@@ -815,34 +820,29 @@ module ptd_tb_tests
 
     // Iteration control
     d = desc_decode_k40(32'hD0_0001, 0, 0);
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     d = desc_decode_k40(32'hD0_0002, 0, 0);
     d.windows    = 4'd0;
     d.half_limit = 6'd16;
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     d = desc_decode_k40(32'hD0_0003, 0, 0);
     d.stab_en    = 1'b1;
     d.min_half   = 6'd3;
     d.half_limit = 6'd10;
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     d = desc_decode_k40(32'hD0_0004, 0, 0);
     d.crc_len    = 5'd8;
     d.crc_poly   = 24'h07;
     d.half_limit = 6'd10;
     d.windows    = 4'd2;
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     d = desc_decode_k40(32'hD0_0005, 0, 0);
     d.crc_len    = 5'd24;
     d.crc_poly   = 24'h864CFB;
     d.stab_en    = 1'b1;
     d.min_half   = 6'd5;
     d.half_limit = 6'd7;
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     d = desc_decode_k40(32'hD0_0006, 0, 0);
     d.crc_len    = 5'd16;
     d.crc_poly   = 24'h1021;
@@ -850,8 +850,7 @@ module ptd_tb_tests
     d.half_limit = 6'd2;
     d.in_shift   = 3'd3;
     d.dec_shift  = 2'd3;
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     u_drv.doorbell(0);
 
     // Other sizes and codes
@@ -864,14 +863,12 @@ module ptd_tb_tests
     d.e          = 16'd3000;
     d.k0         = 15'd1234;
     d.half_limit = 6'd4;
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     d              = desc_decode_long(32'hD0_0008, 2);
     d.k0           = 15'd17000;
     d.punct_mask   = 32'h0000_0005;
     d.punct_period = 6'd3;
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     u_drv.doorbell(0);
 
     // Build options
@@ -893,8 +890,7 @@ module ptd_tb_tests
     // Encoder
     d = desc_encode_k40(32'hE0_0001);
     if (ENCODER_EN) begin
-      pool.attach_zero(d, 1'b1);
-      void'(submit_zero(1, d));
+      void'(post_zero(1, d));
     end else begin
       void'(u_drv.post(1, desc_pack(d),
                        record_error(d.tag, 1, u_drv.next_index(1), ST_UNSUPPORTED, 1, 0)));
@@ -914,8 +910,7 @@ module ptd_tb_tests
           0, desc_pack(d), record_error(d.tag, 0, u_drv.next_index(0), ST_UNSUPPORTED, field, 0)
       ));
     end else begin
-      pool.attach_zero(d, 1'b1);
-      void'(submit_zero(0, d));
+      void'(post_zero(0, d));
     end
   endtask
 
@@ -957,8 +952,7 @@ module ptd_tb_tests
     // A long job ahead of a short job whose HARQ write-back fails
     if (HARQ_EN) begin
       d = desc_decode_long(32'hE4_0010, 4);
-      pool.attach_zero(d, 1'b1);
-      void'(submit_zero(0, d));
+      void'(post_zero(0, d));
       d = desc_decode_k40(32'hE4_0011, 0, 0);
       d.harq_mode = 2'd1;
       pool.attach_zero(d, 1'b0);
@@ -1590,8 +1584,7 @@ module ptd_tb_tests
 
     // Doorbells while reads are in flight
     d = desc_decode_long(32'hFC_0000, 8);
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     for (int i = 1; i < FIRST_JOBS; i++) begin
       first_region[i] = pool.regions.size();
       void'(post_plain(0, 32'hFC_0000 + i));
@@ -1666,8 +1659,7 @@ module ptd_tb_tests
 
     // Twelve jobs, then ten across the ring end into received slots
     d = desc_decode_long(32'hFC_1000, 6);
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     for (int i = 1; i < 12; i++) void'(post_plain(0, 32'hFC_1000 + i));
     u_drv.doorbell(0);
     wait_cons(0, 12, JOB_TIMEOUT);
@@ -1703,8 +1695,7 @@ module ptd_tb_tests
     u_mem.rd_latency_max = 300;
     start_rings(5, 4, 6);
     d = desc_decode_long(32'hFD_0000, 4);
-    pool.attach_zero(d, 1'b1);
-    void'(submit_zero(0, d));
+    void'(post_zero(0, d));
     for (int i = 1; i < JOBS; i++) begin
       if (i == FAILING) begin
         u_mem.mem.write_desc(u_drv.slot_address(0, i), desc_pack(
