@@ -59,32 +59,32 @@ package ptd_qpp_tb_pkg;
   // ===========================================================================
   // Bank map of the plan, written with divisions
   // ===========================================================================
-  function automatic void bank_place(input int a, input int k, input int windows,
-                                     output int subbank, output int row);
-    int steps;
-    int rows;
-    int window;
-    int pair;
-    steps   = k / windows;
-    rows    = (k + 15) / 16;
-    window  = a / steps;
-    pair    = (a - window * steps) / 2;
-    subbank = 2 * (window * (8 / windows) + pair / rows) + a % 2;
-    row     = pair % rows;
+  typedef struct packed {
+    int subbank;
+    int row;
+  } place_t;
+
+  function automatic place_t bank_place(input int a, input int k, input int windows);
+    place_t place;
+    int     steps;
+    int     rows;
+    int     window;
+    int     pair;
+    steps         = k / windows;
+    rows          = (k + 15) / 16;
+    window        = a / steps;
+    pair          = (a - window * steps) / 2;
+    place.subbank = 2 * (window * (8 / windows) + pair / rows) + a % 2;
+    place.row     = pair % rows;
+    return place;
   endfunction
 
   function automatic int subbank_of(input int a, input int k, input int windows);
-    int subbank;
-    int row;
-    bank_place(a, k, windows, subbank, row);
-    return subbank;
+    return bank_place(a, k, windows).subbank;
   endfunction
 
   function automatic int row_of(input int a, input int k, input int windows);
-    int subbank;
-    int row;
-    bank_place(a, k, windows, subbank, row);
-    return row;
+    return bank_place(a, k, windows).row;
   endfunction
 
 endpackage
