@@ -35,12 +35,12 @@ fetch_live2: abc bmc3
 cpl_live2: abc pdr
 
 [script]
-fetch2: read_slang --top ptd_jq_formal -G RING_LOG=1 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_jq_formal.sv
-fetch4: read_slang --top ptd_jq_formal -G RING_LOG=2 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_jq_formal.sv
-fetch_live2: read_slang --top ptd_jq_formal -G RING_LOG=1 -G LIVE=1 -G CALM_BY=6 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_jq_formal.sv
-cpl2: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=1 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_jq_cpl_formal.sv
-cpl4: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=2 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_jq_cpl_formal.sv
-cpl_live2: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=1 -G LIVE=1 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_jq_cpl_formal.sv
+fetch2: read_slang --top ptd_jq_formal -G RING_LOG=1 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_formal_calm.sv ptd_jq_formal.sv
+fetch4: read_slang --top ptd_jq_formal -G RING_LOG=2 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_formal_calm.sv ptd_jq_formal.sv
+fetch_live2: read_slang --top ptd_jq_formal -G RING_LOG=1 -G LIVE=1 -G CALM_BY=6 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_formal_calm.sv ptd_jq_formal.sv
+cpl2: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=1 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_formal_calm.sv ptd_jq_cpl_formal.sv
+cpl4: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=2 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_formal_calm.sv ptd_jq_cpl_formal.sv
+cpl_live2: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=1 -G LIVE=1 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_formal_calm.sv ptd_jq_cpl_formal.sv
 hierarchy
 proc
 setundef -anyseq w:*free_stop %ci1 c:* %i
@@ -64,5 +64,6 @@ ptd_jq_qpp_stub.sv
 ../rtl/ptd_jq_complete.sv
 ../rtl/ptd_jq_irq.sv
 ../rtl/ptd_job_queue.sv
+ptd_formal_calm.sv
 ptd_jq_formal.sv
 ptd_jq_cpl_formal.sv

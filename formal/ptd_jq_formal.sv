@@ -68,26 +68,19 @@ module ptd_jq_formal
   // answers every request at once without error, and both paths take every
   // job at once.
   logic       rst_n;
-  logic [1:0] reset_count;
   logic       calm;
   logic [7:0] calm_cycles;
-  logic [7:0] free_cycles;
 
-  initial begin
-    reset_count = '0;
-    calm        = 1'b0;
-    calm_cycles = '0;
-    free_cycles = '0;
-  end
-
-  assign rst_n = reset_count == 2'd3;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) reset_count <= reset_count + 1'b1;
-    if (LIVE && rst_n && !calm) free_cycles <= free_cycles + 1'b1;
-    if (LIVE && rst_n && (quiet || free_cycles == 8'(CALM_BY))) calm <= 1'b1;
-    if (calm && calm_cycles != '1) calm_cycles <= calm_cycles + 1'b1;
-  end
+  ptd_formal_calm #(
+      .LIVE   (LIVE),
+      .CALM_BY(CALM_BY)
+  ) u_calm (
+      .clk        (clk),
+      .quiet      (quiet),
+      .rst_n      (rst_n),
+      .calm       (calm),
+      .calm_cycles(calm_cycles)
+  );
 
   ptd_csr_if regs ();
   ptd_dma_rd_if desc_rd ();
