@@ -2,10 +2,6 @@
 # array.mk : decode stage unit test (iteration control and SISO array)
 # =============================================================================
 
-BUILD     ?= build
-PYTHON    ?= python3
-VERILATOR ?= verilator
-
 ARRAY_DIR   := dv/unit/array
 ARRAY_BUILD := $(BUILD)/array
 
@@ -21,15 +17,7 @@ ARRAY_RTL := \
 	rtl/ptd_ext_rd_if.sv \
 	rtl/ptd_ext_wr_if.sv \
 	rtl/ptd_ram_1r1w.sv \
-	rtl/ptd_siso_labels.sv \
-	rtl/ptd_siso_bmu.sv \
-	rtl/ptd_siso_acs4.sv \
-	rtl/ptd_siso_fwd.sv \
-	rtl/ptd_siso_bwd.sv \
-	rtl/ptd_siso_swbuf.sv \
-	rtl/ptd_siso_llr.sv \
-	rtl/ptd_siso_scale.sv \
-	rtl/ptd_siso_engine.sv \
+	$(SISO_ENGINE_RTL) \
 	rtl/ptd_array_tail.sv \
 	rtl/ptd_array_rowbuf.sv \
 	rtl/ptd_array_fetch.sv \
@@ -85,10 +73,8 @@ test-array: $(ARRAY_SIM) $(ARRAY_BUILD)/vectors.stamp
 		set -- $$(echo $$test | tr ':' ' '); \
 		name=$$1; vec=$$2; seed=$$3; rd=$$4; wr=$$5; out=$$6; agu=$$7; budget=$$8; latency=$${9:-4}; \
 		log=$(ARRAY_BUILD)/$$name.log; \
-		$(ARRAY_SIM) +vectors=$(ARRAY_BUILD)/$$vec.vec +seed=$$seed +rd_percent=$$rd \
-			+wr_percent=$$wr +out_percent=$$out +agu_percent=$$agu +budget=$$budget +rd_latency=$$latency \
-			+verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 || \
-			{ tail -20 $$log; echo "FAIL array $$name"; exit 1; }; \
-		grep -q '^PASS' $$log || { tail -20 $$log; echo "FAIL array $$name"; exit 1; }; \
+		$(call unit_stop_on_fail,array,$$name,$$log,$(ARRAY_SIM) +vectors=$(ARRAY_BUILD)/$$vec.vec \
+			+seed=$$seed +rd_percent=$$rd +wr_percent=$$wr +out_percent=$$out +agu_percent=$$agu \
+			+budget=$$budget +rd_latency=$$latency +verilator+seed+$$seed +verilator+rand+reset+2); \
 		echo "PASS array $$name: $$(grep -h '^budget' $$log)"; \
 	done

@@ -2,16 +2,11 @@
 # siso.mk : SISO engine unit test
 # =============================================================================
 
-BUILD     ?= build
-PYTHON    ?= python3
-VERILATOR ?= verilator
-
 SISO_DIR   := dv/unit/siso
 SISO_BUILD := $(BUILD)/siso
 
-SISO_RTL := \
-	rtl/ptd_pkg.sv \
-	rtl/ptd_siso_pkg.sv \
+# Engine sources, also built by the array bench
+SISO_ENGINE_RTL := \
 	rtl/ptd_siso_labels.sv \
 	rtl/ptd_siso_bmu.sv \
 	rtl/ptd_siso_acs4.sv \
@@ -20,7 +15,12 @@ SISO_RTL := \
 	rtl/ptd_siso_swbuf.sv \
 	rtl/ptd_siso_llr.sv \
 	rtl/ptd_siso_scale.sv \
-	rtl/ptd_siso_engine.sv \
+	rtl/ptd_siso_engine.sv
+
+SISO_RTL := \
+	rtl/ptd_pkg.sv \
+	rtl/ptd_siso_pkg.sv \
+	$(SISO_ENGINE_RTL) \
 	rtl/chk/ptd_siso_engine_chk.sv
 
 SISO_TB := $(SISO_DIR)/ptd_siso_engine_tb.sv
@@ -65,10 +65,8 @@ test-siso: $(SISO_SIM) $(SISO_BUILD)/vectors.stamp
 		name=$$(echo $$test | cut -d: -f1); seed=$$(echo $$test | cut -d: -f2); \
 		en=$$(echo $$test | cut -d: -f3); extra=$$(echo $$test | cut -d: -f4- | tr ':' ' '); \
 		log=$(SISO_BUILD)/$$name.log; \
-		$(SISO_SIM) +vectors=$(SISO_BUILD)/$$name.vec +seed=$$seed +en_percent=$$en $$extra \
-			+verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 || \
-			{ tail -20 $$log; echo "FAIL siso $$name"; exit 1; }; \
-		grep -q '^PASS' $$log || { tail -20 $$log; echo "FAIL siso $$name"; exit 1; }; \
+		$(call unit_stop_on_fail,siso,$$name,$$log,$(SISO_SIM) +vectors=$(SISO_BUILD)/$$name.vec \
+			+seed=$$seed +en_percent=$$en $$extra +verilator+seed+$$seed +verilator+rand+reset+2); \
 		echo "PASS siso $$name: $$(grep -h '^bound checker\|^largest' $$log | tr '\n' ' ')"; \
 	done
 	@set -e; for test in $(SISO_FAIL_TESTS); do \
