@@ -31,7 +31,7 @@ Target          Testbench and runs
 ``test-derm``   De-rate-matcher, channel store and output stage, both builds
 ``test-array``  Iteration control and SISO array, eleven runs
 ``test-enc``    Encoder and rate matcher, twelve runs
-``test-agu``    QPP and table address generation
+``test-agu``    QPP and table address generation, six runs
 ``test-perm``   Permutation network and extrinsic store
 ``test-jq``     Register file, job queue and descriptor checks, both builds
 ``test-top``    Top level, the runs of ``dv/tests/top_tests.txt``, both builds

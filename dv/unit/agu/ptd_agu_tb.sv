@@ -151,11 +151,14 @@ module ptd_agu_tb;
     return job;
   endfunction
 
-  // Kinds: 0 good, 1 repeated entry, 2 entry of K or more, 3 read error
+  // Kinds: 0 good, 1 repeated entry, 2 entry of K or more, 3 read error,
+  // 4 entry equal to K, 5 bad entry in a beat before a read error
   function automatic job_t table_job(input int k, input int windows, input int kind);
     job_t job;
     int   id;
-    int   perm[$];
+    int   perm  [$];
+    int   beats;
+    int   bad;
     job = base_job(k, windows);
     table_count++;
     id             = table_count;
@@ -168,10 +171,25 @@ module ptd_agu_tb;
     if (kind == 1) perm[rand_range(0, k-1)] = perm[rand_range(0, k-1)];
     if (kind == 1 && perm.unique().size() == k) perm[0] = perm[k-1];
     if (kind == 2) perm[rand_range(0, k-1)] = rand_range(k, 65535);
+    if (kind == 4) begin
+      bad       = ($urandom % 2 == 0) ? k - 1 : rand_range(0, k - 1);
+      perm[bad] = k;
+    end
     tables[int'(job.table_addr)] = perm;
+    beats = (2 * k + 31) / 32;
     if (kind == 3) begin
-      table_fail_beat[int'(job.table_addr)] = rand_range(0, (2 * k + 31) / 32 - 1);
+      table_fail_beat[int'(job.table_addr)] = rand_range(0, beats - 1);
       table_fail_resp[int'(job.table_addr)] = ($urandom % 2 == 0) ? RESP_SLVERR : RESP_DECERR;
+    end
+
+    // The failing beat comes after the bad entry, so the table was partly seen
+    if (kind == 5) begin
+      table_fail_beat[int'(job.table_addr)] = rand_range(1, beats - 1);
+      table_fail_resp[int'(job.table_addr)] = ($urandom % 2 == 0) ? RESP_SLVERR : RESP_DECERR;
+      bad = rand_range(0, 16 * table_fail_beat[int'(job.table_addr)] - 1);
+      if ($urandom % 2 == 0) perm[bad] = k;
+      else perm[bad] = perm[bad+1];
+      tables[int'(job.table_addr)] = perm;
     end
     return job;
   endfunction
@@ -305,8 +323,12 @@ module ptd_agu_tb;
       table_rd.data_last = failing || beat == beats - 1;
       table_rd.data_bytes = failing ? '0 : (BEAT_OFS_W + 1)'((beat == beats - 1) ?
                                                             bytes - 32 * beat : 32);
+      // Lanes past the last entry and the lanes of a failed beat carry no
+      // valid bytes, so they get values that would be bad or repeated entries
       for (int i = 0; i < 16; i++) begin
-        if (16 * beat + i < perm.size()) table_rd.data[16*i+:16] = 16'(perm[16*beat+i]);
+        if (16 * beat + i < perm.size() && !failing) table_rd.data[16*i+:16] = 16'(perm[16*beat+i]);
+        else if (i % 2 == 0) table_rd.data[16*i+:16] = 16'(perm[(16*beat+i)%perm.size()]);
+        else table_rd.data[16*i+:16] = 16'(perm.size() + i);
       end
       #1;
       while (!table_rd.data_ready) begin
@@ -597,6 +619,25 @@ module ptd_agu_tb;
     join
   endtask
 
+  // Entries at the limit K, bad entries before a read error, and good tables
+  // after bad ones, each size with a partial last beat or a full one
+  task automatic test_edges();
+    job_t jobs [$];
+    int   sizes[$] = '{40, 48, 104, 1000, 6136, 6144};
+    foreach (sizes[n]) begin
+      jobs.push_back(table_job(sizes[n], legal_windows(sizes[n]), 4));
+      jobs.push_back(table_job(sizes[n], legal_windows(sizes[n]), 0));
+      jobs.push_back(table_job(sizes[n], legal_windows(sizes[n]), 5));
+      jobs.push_back(table_job(sizes[n], legal_windows(sizes[n]), 4));
+      jobs.push_back(table_job(sizes[n], legal_windows(sizes[n]), 5));
+    end
+    ready_percent = 80;
+    fork
+      foreach (jobs[n]) send(jobs[n], 2);
+      control(jobs.size());
+    join
+  endtask
+
   // Reset in the middle of a stream, then a clean job
   task automatic test_reset();
     job_t   job;
@@ -651,6 +692,7 @@ module ptd_agu_tb;
       "sweep": test_sweep();
       "table": test_table();
       "reset": test_reset();
+      "edges": test_edges();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(negedge clk);
