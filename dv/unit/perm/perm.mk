@@ -13,7 +13,7 @@ PERM_SRC   := rtl/ptd_pkg.sv rtl/ptd_half_if.sv rtl/ptd_addr_if.sv rtl/ptd_ext_r
 
 # Test and seed of each run, in the default build and in the build without
 # soft output
-PERM_RUNS     := qpp:41 qpp:42 table:53 table:54 rate:61 reset:71
+PERM_RUNS     := qpp:41 qpp:42 table:53 table:54 rate:61 reset:71 flush:73
 PERM_MIN_RUNS := qpp:43 reset:72
 
 # Build into directory 1 with the parameters of 2, then run the list of 3

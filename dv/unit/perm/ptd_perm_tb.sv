@@ -86,6 +86,7 @@ module ptd_perm_tb #(
   byte         soft_model            [    2] [K_MAX];
   int          write_count           [K_MAX];
   int          write_set;
+  int          last_write;
 
   job_spec_t   job;
   int          order                 [    $];
@@ -301,10 +302,10 @@ module ptd_perm_tb #(
 
   write_t lane_queue[LANES][$];
 
-  task automatic consume_reads(input bit check_entries);
+  task automatic consume_reads(input bit check_entries, input int beats);
     int steps;
     steps = job.k / job.windows;
-    for (int t = 0; t < half_beats;) begin
+    for (int t = 0; t < beats;) begin
       ext_rd.ready = ($urandom % 100) < rd_ready_percent;
       #1;
       if (ext_rd.valid && ext_rd.ready) begin
@@ -399,6 +400,7 @@ module ptd_perm_tb #(
             end
             write_count[a]++;
             writes_checked++;
+            last_write = a;
           end
         end
       end
@@ -408,16 +410,29 @@ module ptd_perm_tb #(
   // ===========================================================================
   // Output-set reads
   // ===========================================================================
-  task automatic read_hd_words(input readout_t readout, input bit use_out_port);
-    int words[$];
-    int pending;
+  // A first word given is read at once, and the data must hold between reads
+  task automatic read_hd_words(input readout_t readout, input bit use_out_port,
+                               input int first_word);
+    int          words     [$];
+    int          pending;
+    bit          first;
+    bit          have_held;
+    logic [63:0] held;
     for (int n = 0; n < (readout.k + 63) / 64; n++) words.push_back(n);
     if (use_out_port) words.shuffle();
-    pending = -1;
+    first = first_word >= 0;
+    if (first) begin
+      words = words.find(item) with (item != first_word);
+      words.push_front(first_word);
+    end
+    pending   = -1;
+    have_held = 1'b0;
+    held      = '0;
     while (words.size() != 0 || pending >= 0) begin
       logic [63:0] data;
       logic        re;
-      re = words.size() != 0 && ($urandom % 4 != 0);
+      re    = words.size() != 0 && (first || $urandom % 4 != 0);
+      first = 1'b0;
       if (use_out_port) begin
         data        = out_rd.data;
         out_rd.re   = re;
@@ -438,6 +453,10 @@ module ptd_perm_tb #(
                  "set %0d decision %0d: %b, expected %b", readout.set, a, data[i], readout.hd[a]));
           end
         end
+        held      = data;
+        have_held = 1'b1;
+      end else if (have_held && data !== held) begin
+        fail($sformatf("set %0d word changed without a read", readout.set));
       end
       pending = re ? words.pop_front() : -1;
       @(negedge clk);
@@ -486,8 +505,8 @@ module ptd_perm_tb #(
   task automatic check_readout(input readout_t readout);
     if (!readout.active) return;
     fork
-      read_hd_words(readout, 1'b0);
-      read_hd_words(readout, 1'b1);
+      read_hd_words(readout, 1'b0, -1);
+      read_hd_words(readout, 1'b1, -1);
       if (SOFT_OUT_EN) read_soft(readout);
     join
     readouts_checked++;
@@ -508,8 +527,7 @@ module ptd_perm_tb #(
   // ===========================================================================
   // One half-iteration, with a readout of the other set alongside
   // ===========================================================================
-  task automatic run_half(input int h, input readout_t readout, output int cycles);
-    longint start;
+  task automatic start_half(input int h, output longint start);
     write_set  = h % 2;
     half_beats = job.k / job.windows / 2;
     if (h % 2 == 0) begin
@@ -528,19 +546,52 @@ module ptd_perm_tb #(
     start            = cycle;
     @(negedge clk);
     half.half_start = 1'b0;
+  endtask
+
+  task automatic run_half(input int h, input readout_t readout, output int cycles);
+    longint   start;
+    readout_t written;
+    start_half(h, start);
     fork
       stream_addresses();
-      consume_reads(h > 0);
+      consume_reads(h > 0, half_beats);
       drive_writes();
       check_readout(readout);
     join
     while (!ext_wr.idle) @(negedge clk);
-    cycles = int'(cycle - start);
+    cycles  = int'(cycle - start);
+
+    // Decisions read in the cycle the last of them lands
+    written = snapshot(write_set);
+    fork
+      read_hd_words(written, 1'b0, last_write / 64);
+      read_hd_words(written, 1'b1, last_write / 64);
+    join
 
     for (int a = 0; a < job.k; a++) begin
       if (write_count[a] != 1) fail($sformatf("address %0d written %0d times", a, write_count[a]));
     end
     halves_run++;
+    last_progress = cycle;
+  endtask
+
+  // A half-iteration left after a few beats, with the rest of its read stream
+  // issued and held back by ready. Its writes are dropped with it.
+  task automatic abandon_half(input int h, input int beats);
+    longint start;
+    start_half(h, start);
+    fork
+      stream_addresses();
+    join_none
+    consume_reads(h > 0, beats);
+    repeat (rand_range(8, 16)) @(negedge clk);
+    disable fork;
+    addr.valid   = 1'b0;
+    addr.lane_en = '0;
+    for (int lane = 0; lane < LANES; lane++) lane_queue[lane].delete();
+    if (!ext_rd.valid) begin
+      fail($sformatf("no read beat held after %0d of %0d beats", beats, half_beats));
+    end
     last_progress = cycle;
   endtask
 
@@ -638,6 +689,32 @@ module ptd_perm_tb #(
     check_readout(carry);
   endtask
 
+  // Half-iterations and jobs that start while beats of an abandoned one are
+  // still held, which must be dropped
+  task automatic test_flush();
+    readout_t none;
+    none.active = 1'b0;
+    for (int n = 0; n < 12; n++) begin
+      int        k;
+      int        windows;
+      int        cycles;
+      job_spec_t spec;
+      k       = 8 * rand_range(5, 768);
+      windows = legal_windows(k);
+      spec    = (n % 2 == 0) ? qpp_spec(k, windows) : table_spec(k, windows, 1'b1);
+      switch_job(spec);
+      run_half(0, none, cycles);
+      abandon_half(1, rand_range(0, k / windows / 2 - 2));
+      if (n % 3 == 2) begin
+        switch_job(spec);
+        #1;
+        if (ext_rd.valid) fail("read beat left over after the job switch");
+        run_half(0, none, cycles);
+      end
+      run_half(1, none, cycles);
+    end
+  endtask
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -654,6 +731,7 @@ module ptd_perm_tb #(
       "table": test_mixed(1'b1);
       "rate":  test_rate();
       "reset": test_reset();
+      "flush": test_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(negedge clk);
