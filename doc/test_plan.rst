@@ -32,7 +32,7 @@ Target          Testbench and runs
 ``test-array``  Iteration control and SISO array, eleven runs
 ``test-enc``    Encoder and rate matcher, eighteen runs
 ``test-agu``    QPP and table address generation, six runs
-``test-perm``   Permutation network and extrinsic store
+``test-perm``   Permutation network and extrinsic store, nine runs, both builds
 ``test-jq``     Register file, job queue and descriptor checks, both builds
 ``test-top``    Top level, the runs of ``dv/tests/top_tests.txt``, both builds
 ==============  ================================================================
