@@ -31,7 +31,7 @@ Target          Testbench and runs
                 checker runs that must stop
 ``test-dma``    AXI4 manager with five read and five write clients, five seeds
 ``test-derm``   De-rate-matcher, channel store and output stage, both builds
-``test-array``  Iteration control and SISO array, eleven runs
+``test-array``  Iteration control and SISO array, twelve runs
 ``test-enc``    Encoder and rate matcher, eighteen runs
 ``test-agu``    QPP and table address generation, six runs
 ``test-perm``   Permutation network and extrinsic store, nine runs, both builds
