@@ -89,9 +89,13 @@ def main():
     heading = ["unit", "cells", "nets", "routed", "drc"]
     heading += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
     heading += ["tree", "h:mm", "peak GB"]
-    print(f"{heading[0]:<22}" + "".join(f"{h:>10}" for h in heading[1:]))
+    print(f"{heading[0]:<24}" + "".join(f"{h:>10}" for h in heading[1:]))
     for unit in sys.argv[2:]:
         reports = kept / unit
+        if not reports.is_dir():
+            print(f"{unit:<24}  FAIL no kept reports")
+            failed = True
+            continue
         try:
             cells = read_cells(reports / "synth_stat.txt")
             nets, routed, slack = read_signoff(reports / "signoff.rpt")
@@ -99,7 +103,7 @@ def main():
             seconds, peak_kb = read_steps(reports / "steps.txt")
             tree = read_tree(reports / "tree.txt")
         except (OSError, ValueError) as error:
-            print(f"{unit:<22}  FAIL {error}")
+            print(f"{unit:<24}  FAIL {error}")
             failed = True
             continue
         figures = [unit, cells, nets, routed, drc]
@@ -108,7 +112,7 @@ def main():
         figures += [tree, f"{seconds // 3600}:{seconds // 60 % 60:02d}", f"{peak_kb / 1048576:.1f}"]
         passed = routed == nets and drc == 0 and min(slack.values()) >= 0.0
         failed |= not passed
-        print(f"{unit:<22}" + "".join(f"{str(f):>10}" for f in figures[1:]) +
+        print(f"{unit:<24}" + "".join(f"{str(f):>10}" for f in figures[1:]) +
               ("  pass" if passed else "  FAIL"))
     sys.exit(1 if failed else 0)
 
