@@ -202,7 +202,9 @@ CAPABILITY      3       SOFT_OUT: soft-output export present
 CAPABILITY      11:8    ENGINES: number of SISO engines (8)
 CAPABILITY      23:16   ADDR_W: address width (48)
 STATUS          0       BUSY: from the start of a descriptor fetch until
-                        CPL_PROD passes the last record
+                        CPL_PROD passes the last record. Clear while no
+                        descriptor is in that span and no enabled ring
+                        holds one to read.
 x_BASE_LO       31:0    Base address bits 31:0. Bits 6:0 of a descriptor ring
                         base and bits 4:0 of the completion ring base read as
                         zero.

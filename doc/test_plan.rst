@@ -36,6 +36,7 @@ Target          Testbench and runs
 ``test-agu``    QPP and table address generation, six runs
 ``test-perm``   Permutation network and extrinsic store, nine runs, both builds
 ``test-jq``     Register file, job queue and descriptor checks, both builds
+``test-model``  Self-tests of the reference model and case generator
 ``test-top``    Top level, the runs of ``dv/tests/top_tests.txt``, both builds
 ==============  ================================================================
 
@@ -104,7 +105,8 @@ of one run never share a beat, and the manager checker fails a HARQ read that
 overtakes its write-back.
 
 Each rule of the memory checker was seen to fail on a copy of the memory
-model, kept outside the repository, with one planted fault per run. The
+model with one planted fault per run. These copies are not kept, so no make
+target repeats this check. The
 faults were two read bursts of one ID swapped, both with reordering across
 IDs (the settings of ``axi_free_k6144``) and without it (``k6144_m1`` with
 ``+axi_reorder=0``), two write responses of one ID swapped where one carried
@@ -141,7 +143,8 @@ Runs                                Section  Rule and check
                                              one of them with its own response.
 ``cpl_full_cons`` and               4.3      Behind a full completion ring, CONS runs at most
 ``cpl_full_cons_min``                        25 (decode) and 44 (encode) descriptors ahead of
-                                             the records of its ring.
+                                             the records of its ring, and 20 on the encode
+                                             ring of the build without the encoder.
 ``cpl_page_ref`` and                4.3      Record writes that meet at a 4 KiB boundary are
 ``cpl_page_ref_min``                         separate writes with their own responses.
 ``harq_wb_fail_chain``              4.4, 12  A long storing job and a long combining job fail
@@ -201,16 +204,16 @@ Runs                                Section  Rule and check
                                              CPL_SIZE of 0 restarts nothing, and a rewritten
                                              DEC_SIZE restarts the descriptor reads at slot 0.
 ``cpl_cons_ignored`` and            3.3, 6   CPL_CONS writes of the ring size or more, ahead of
-``cpl_cons_ignored_min``                     CPL_PROD or backward keep CPL_CONS, and TIMER
+``cpl_cons_ignored_min``                     CPL_PROD or backward keep CPL_CONS, and irq
                                              still rises exactly COAL_TIMEOUT + 6 cycles after
                                              the response. A write of the current index or one
-                                             step restarts the age, so TIMER rises
+                                             step restarts the age, so irq rises
                                              COAL_TIMEOUT + 2 cycles after the write takes
                                              effect.
 ``irq_coal_edges`` and              6        COAL_COUNT 1 raises irq exactly 6 cycles after
 ``irq_coal_edges_min``                       the response, COAL_TIMEOUT 1 after 7, and both
                                              thresholds at 0 raise nothing. A threshold
-                                             written at or below P or the age sets its cause 2
+                                             written at or below P or the age raises irq 2
                                              cycles after the write takes effect. A COAL_COUNT
                                              of the ring size never holds on a full ring.
 ``irq_mask_pending`` and            6        With COUNT, TIMER and ERROR pending, irq follows
@@ -691,7 +694,8 @@ rewound onto the failed descriptor, a queue entry that records the next
 index, a transfer end that also frees the room of the descriptors it pushed,
 a reader that starts before the capture of the last descriptor ends, and
 younger transfers that are not dropped after a failed beat. With the last
-fault ``fetch2`` still passes, as the reasoning above expects.
+fault ``fetch2`` still passes, as the reasoning above expects. The faulty
+copies are not kept, and no make target repeats these runs.
 
 The bounded depths are set by run time, not by the longest job lifetime,
 and they do not cover it. ``cpl4`` covers the first records of a ring of
@@ -699,7 +703,8 @@ four, with write errors and rewrites. Given 28 minutes on the completion ring
 of four, abc pdr proved every property but ``a_record_order`` and
 ``a_record_phase``. The liveness checks fail on a drain bound that is too
 short (planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
-completion), so they are not vacuous.
+completion), so they are not vacuous. These planted bounds were run by
+hand and are not repeated by a make target.
 
 7. Performance runs
 ===================

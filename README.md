@@ -63,7 +63,7 @@ The targets below run outside `make ci`.
 | --- | --- |
 | `make frames` | The RTL top level on all 200 sampled frames against the model. |
 | `make accuracy` | FER curves of the fixed-point and floating-point models. |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top` with the per-unit breakdown (`make -C syn units`), and layout of each unit through its flat-port wrapper in `syn/`, with `scripts/pnr_report.py` reading the reports. Flops are mapped by `syn/dff_map.v`, which gives each synchronous reset its own gate at the flop, so that the netlist leaves reset with known state in a simulation from X. |
+| `make synth`, `make pnr` | OpenROAD flow on ASAP7: synthesis of `ptd_top` with the per-unit breakdown (`make -C syn units`), and layout of each unit, through its flat-port wrapper in `syn/` where the unit has interface ports. The reports of each finished run are copied into `syn/signoff/` (`make -C syn keep` and `keep-synth`), and `make -C syn pnr-report` prints the layout table from them with `scripts/pnr_report.py`. Flops are mapped by `syn/dff_map.v`, which gives each synchronous reset its own gate at the flop, so that the netlist leaves reset with known state in a simulation from X. |
 | `make test-netlist` | The synthesized `ptd_top` on the K = 40 one-window decode (Verilator) and from X through reset (Icarus). For Verilator the cell instances are replaced by their Liberty functions, which `make test-gl-cells` checks cell by cell against the vendor models and `make test-gl-inline` checks by equivalence on netlist modules. |
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
@@ -106,8 +106,10 @@ the reference model or against the specification.
   with writes in flight, and reset with every queue full.
 * Directed top-level runs on the rules of the specification that bound
   descriptor reads after ENABLE is cleared, the transfer code of a job whose
-  two transfers both fail, CONS behind a full completion ring and record
-  writes that meet at a 4 KiB boundary.
+  two transfers both fail, CONS behind a full completion ring, record writes
+  that meet at a 4 KiB boundary, reserved descriptor bits, the span of
+  STATUS.BUSY, the CPL_ERR fields, the phase restart, ignored CPL_CONS writes
+  and the interrupt coalescing edges (`doc/test_plan.rst`, section 1.2).
 
 ## Measured results
 
@@ -147,16 +149,46 @@ The results below were measured by the make target named in each row.
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | `make formal` run time, 20 tasks two at a time | 384 s in all, longest task 74 s (`k64_m1`), load about 11 | | `make -j2 formal` |
 | Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 565 s at 4 jobs with ccache on a loaded machine | every row closed, at most two waived | `make mutants` (in `make ci`) |
-| Layout of `ptd_csr` (2,136 cells), 450 MHz, WC and BC | 2,467 of 2,467 nets routed, 0 DRC, setup +667.3 / +1,160.3 ps, hold +19.1 / +48.8 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_csr_flat` (15 min, 2.4 GB) |
-| Layout of `ptd_output` (8,749 cells), 450 MHz, WC and BC | 13,135 of 13,135 nets routed, 0 DRC, setup +975.9 / +1,258.6 ps, hold +19.9 / +49.6 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_output_flat` (58 min, 4.7 GB) |
-| Layout of `ptd_agu` without the table (21,424 cells), 450 MHz, WC and BC | 24,127 of 24,127 nets routed, 0 DRC, setup +793.2 / +1,171.2 ps, hold +39.4 / +41.0 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_agu_core_flat` (86 min, 8.1 GB) |
-| Layout of the `ptd_derm` byte window (14,719 cells, stands for the input and HARQ windows), 450 MHz, WC and BC | 14,601 of 14,601 nets routed, 0 DRC, setup +942.2 / +1,268.7 ps, hold +43.2 / +51.7 ps | all nets, no DRC, no negative slack | `make -C syn pnr DESIGN_NAME=ptd_derm_bytes_flat` (61 min) |
-| Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 30,112 (-161.9, port to port), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The two encoder core pieces are from the final tree, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
+| Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 28,219 (+278.3), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The expander is from tree ea64c15 (unchanged since), the two encoder core pieces from tree d8063b6, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
-| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,273,414 cells (147,660 flops, 399 macros: 16 fakeram7_256x256, 170 fakeregfile_128x64, 73 fakeregfile_64x64, 140 fakeregfile_32x46), 281,114 um2, worst setup +522.5 ps, no failing endpoint; the worst path runs between two DMA write clients (30 levels) | no negative slack | `make synth` (synthesis 2 h 3 min, 5.7 GB peak, on a shared machine), on the tree before the last merges of this round, which changed `ptd_agu_table`, `ptd_siso_array`, `ptd_jq_complete` and the job-queue checkers |
-| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,795 (18,534, 31), `u_agu` 73,345 (10,110, 96), `u_csr` 2,792 (317), `u_derm` 107,331 (9,036), `u_dma` 106,410 (18,420, 50), `u_ext_store` 45,754 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,748 (7,954, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 49,783 (3,578), `u_siso_array` glue 53,211 (5,942, 16), each of 8 engines about 70,900 (7,972) | | `make -C syn units` after `make synth` (part of `make synth`, 2 h 11 min and 6.4 GB peak in all) |
-| Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` (about 8 min) |
+| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,733 cells (147,688 flops, 399 macros), 285,837 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree 0b7dca7, whose synthesizable RTL is that of this release (synthesis 1 h 16 min and 5.7 GB peak, 1 h 24 min and 6.4 GB with the timing and unit reports, beside a layout and the tests), reports in `syn/signoff/ptd_top` |
+| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,161 (18,534, 31), `u_agu` 73,184 (10,126, 96), `u_csr` 2,792 (317), `u_derm` 107,307 (9,036), `u_dma` 106,649 (18,424, 50), `u_ext_store` 45,320 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,682 (7,954, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 50,018 (3,578), `u_siso_array` glue 53,353 (5,950, 16), each of 8 engines about 70,950 (7,972) | | `make -C syn units`, part of `make synth` (`syn/signoff/ptd_top/units_1_synth.rpt`) |
+| Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` (about 8 min), on an earlier netlist with the same flop mapping |
 | Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
+
+### Layout
+
+Each unit is laid out at 450 MHz (2,222 ps) and judged at the WC and BC
+corners on all nets routed, no router DRC violation and no negative setup
+or hold slack. The table below is the output of `make -C syn pnr-report`,
+which reads the reports kept in `syn/signoff/`. The tree column names the
+commit of each layout, and time and peak memory are those of its flow steps.
+
+```
+unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
+ptd_siso_engine           FAIL no kept reports
+ptd_perm_net_flat         FAIL no kept reports
+ptd_ext_store_flat        FAIL no kept reports
+ptd_array_glue_flat       FAIL no kept reports
+ptd_agu_table_flat        FAIL no kept reports
+ptd_job_queue_flat        FAIL no kept reports
+ptd_iter_ctrl_flat        FAIL no kept reports
+ptd_llr_store_flat        FAIL no kept reports
+ptd_csr_flat                  2362      2615      2615         0     717.6      24.9    1179.1      49.8   0b7dca7      0:22       3.5  pass
+ptd_output_flat           FAIL no kept reports
+ptd_agu_core_flat         FAIL no kept reports
+ptd_derm_body_flat        FAIL no kept reports
+ptd_derm_bytes_flat       FAIL no kept reports
+ptd_derm_expand_flat      FAIL no kept reports
+ptd_derm_wb_flat          FAIL no kept reports
+ptd_dma_body_flat         FAIL no kept reports
+ptd_dma_rd_clients_flat   FAIL no kept reports
+ptd_dma_wr_clients_flat   FAIL no kept reports
+ptd_encoder_body_flat     FAIL no kept reports
+ptd_enc_core_flat         FAIL no kept reports
+ptd_enc_seen              FAIL no kept reports
+ptd_enc_output_flat       FAIL no kept reports
+```
 
 ## Known issues
 
@@ -203,62 +235,77 @@ The results below were measured by the make target named in each row.
   `ptd_job_queue` is checked only in simulation, by `ptd_jq_retire_chk`,
   and the interrupt unit only by `make test-jq` and the interrupt reference
   of the top-level runs.
-* `make synth` ran on the tree before the last merges of this round. It
-  meets 450 MHz before placement with +522.5 ps. The register on the
-  hard-decision write removed the earlier failure of 729.1 ps on the macro
-  write-data pins of `u_ext_store`. The later merges changed
-  `ptd_agu_table` (a registered clear per bank of its duplicate map),
-  `ptd_siso_array` (the per-engine enable copies, which synthesis had
-  merged into one flop in that netlist), `ptd_jq_complete` and the
-  checkers, so the top has to be synthesized again for the release.
-  `ptd_agu_table` meets timing alone on the final tree (+658.4 ps). The
-  enable copies sit in the array control, which no layout piece holds, so
-  only the next top synthesis times them. The slang front end
-  gives every instance its own module, so the eight engines are mapped
-  eight times, which is most of the 2 h 3 min.
-* `make test-gl-top` has not run on any netlist: Verilator needs more than
-  9.7 GB for the 1.27 million-cell netlist, more than was free beside the
-  other work. `make test-gl-reset` passes on this round's netlist (see
-  Measured results), which is from the tree before the last merges of this
-  round, like the synthesis figures.
-* `make pnr` has finished clean for `ptd_csr`, `ptd_output`, `ptd_agu`
-  without its table and the byte window of `ptd_derm`, all with the current
-  SDC. The other units miss or have not run:
-  - `ptd_job_queue` was stopped a fourth time, now with the current SDC:
-    detailed routing grew to 12.5 GB at 20 % of its first iteration (4
-    threads) with global routing clean (18.5 % of resources, no overflow).
-    Its best figure is from the earlier SDC, 18 hold violations (worst
-    -13.4 ps) after clock-tree synthesis. Detailed routing here needs more
-    memory than this machine leaves beside other work.
-  - `ptd_llr_store` (13,536 cells, 16 macros) passes the power grid with
-    the 5 um macro halo. With routability-driven placement, global
-    placement stalled twice near an overflow of 0.4, so the unit is now
-    placed without it (`syn/config.mk`). It then placed, passed clock-tree
-    synthesis (1,067 hold buffers) and reached global routing, which was
-    removing overflow (iteration 6 of 30) when it was stopped to free the
-    machine for the netlist reset check. Whether its macro buses route is
-    still open.
-  - The body of `ptd_derm` (19,404 cells) failed clock-tree synthesis: hold
-    repair reached the buffer limit after 4,679 buffers with the worst hold
-    slack at -153 ps, on row-queue flops loaded from ports that come from the
-    expander piece. The 300 ps clock latency of the SDC's virtual clock does
-    not match this piece's clock tree.
-  - `ptd_iter_ctrl` (21,466 cells) reached detailed routing clean. After
-    clock-tree synthesis (2,892 hold buffers) and global routing the repair
-    found no setup or hold violation. The out-of-memory killer stopped it at 90 %
-    of the first detailed-routing iteration (2,367 violations still to fix,
-    7.6 GB, 1 h 8 min in all) while the unit and top-level tests ran beside
-    it. That is its third stop in detailed routing, each for memory, none on
-    a design fault. It needs a run with the machine to itself. The SISO
-    array glue (clock-tree hold failure with the earlier SDC) was not run
-    again.
-  - Not yet laid out: `ptd_agu_table`, `ptd_siso_engine`, `ptd_perm_net`,
-    `ptd_ext_store` and the other pieces of `ptd_derm`, `ptd_dma` and
-    `ptd_encoder`. The `ptd_derm` expander piece fails setup by 161.9 ps at
-    synthesis on a path from port to port that is register to register
-    inside `ptd_derm`. Pieces made by `syn/cut.tcl` have only been
-    synthesized and, for the `ptd_derm` body, taken through clock-tree
-    synthesis.
+* `make synth` of the full top ran on tree 0b7dca7. Later commits changed
+  only testbenches, checkers, scripts and documents, so its netlist is that
+  of this release. It meets 450 MHz before placement with +476.4 ps. The
+  slang front end gives every instance its own module, so the eight engines
+  are mapped eight times, which is most of the 1 h 16 min.
+* `make test-gl-top` has not run on any netlist. Verilator needs more than
+  9.7 GB for the 1.27 million-cell netlist, and `make test-gl-reset` about
+  14 GB in Icarus, more than was free beside the layouts. `make test-gl-reset`
+  passed on an earlier netlist with the same flop mapping (`syn/dff_map.v`,
+  see Measured results).
+* Layout (`make -C syn pnr-report`, table above) is clean and kept for
+  `ptd_csr` only. The other units miss or have not run:
+  - `ptd_siso_engine` (55,654 cells after synthesis, 7,204 flops) was laid
+    out from tree 0b7dca7 up to detailed routing. Clock-tree synthesis added
+    2,517 hold buffers and left setup at +468.7 ps, and after global routing
+    setup was +412.4 ps with no negative slack, both at WC with estimated
+    wires. The first detailed-routing iteration (31 min, 4 threads) left
+    13,480 violations, and the second had brought them to 10,236 when the run
+    was stopped at 17.6 GB, 2 h 18 min after its start, because the CI check
+    beside it would not have fit in memory. The unit needs a run with the
+    machine to itself.
+  - `ptd_iter_ctrl` (21,466 cells) was clean on tree d8063b6, whose
+    synthesizable RTL differs from this one only in formatting, but its
+    reports were lost. Its run on tree 0b7dca7 was stopped in detailed routing
+    (80 % of the first iteration, 7.5 GB) to leave memory to
+    `ptd_siso_engine`. That is its fourth stop in detailed routing, each for
+    memory, none on a design fault.
+  - `ptd_output`, `ptd_agu` without its table and the `ptd_derm` byte window
+    were clean on a tree before the reset-gate mapping of `syn/dff_map.v`,
+    with reports not kept, and have to be laid out again.
+  - The body of `ptd_derm` (19,404 cells) passes clock-tree synthesis with
+    the port latency of `syn/constraint.sdc` (330 ps, its measured insertion
+    delay). Its detailed routing was stopped twice for memory (8.8 GB and
+    10.3 GB at 15 % utilization).
+  - `ptd_job_queue` was stopped four times in detailed routing for memory,
+    the last at 12.5 GB with global routing clean. Its best figure is 18 hold
+    violations (worst -13.4 ps) after clock-tree synthesis with an earlier
+    SDC.
+  - `ptd_llr_store` (13,536 cells, 16 macros) reached global routing
+    without routability-driven placement and was stopped there for memory.
+    Whether its macro buses route is still open.
+  - Not yet laid out: `ptd_perm_net`, `ptd_ext_store`, the SISO array glue,
+    `ptd_agu_table` and the other pieces of `ptd_derm`, `ptd_dma` and
+    `ptd_encoder`. Pieces made by `syn/cut.tcl` have only been synthesized.
+  - Detailed routing of the wide pieces (15 % utilization) and of units
+    above about 50,000 cells needs 10 to 16 GB, so only one such layout can
+    run at a time on an 8-core, 24 GB machine, beside nothing else that is
+    large.
+* The testbench weaknesses below are known and not fixed.
+  - The shared `cycle` count of the top-level testbench is incremented in a
+    process of its own, so another process of the same edge can read it
+    before or after the increment. Older timing checks allow a few cycles of
+    slack partly for this. The completion and interrupt runs of section 1.2
+    of `doc/test_plan.rst` keep a count of their own.
+  - The software model of register writes and the interrupt reference do
+    not model that a CPL_BASE or CPL_SIZE write is ignored while STATUS.BUSY
+    is set. The runs wait for BUSY to clear before such writes, and a run
+    that wrote them while busy would fail against the models.
+  - `make format-check` covers `rtl/` only, and it does not check the
+    spacing inside a statement that Verible would wrap. Some testbench files
+    are not in Verible's format.
+  - slang rejects the proof harnesses in `formal/`, which drive a register
+    from an `initial` block and an `always_ff` block, so `make lint` does not
+    read them. The proofs elaborate and pass in Yosys.
+  - Three planted bugs in `ptd_siso_array` (the engine-busy term of the
+    control ready and the enable term of `done_seen`) and `ptd_siso_llr`
+    (the valid term of `sum_last`) survive the unit tests. They look
+    unobservable, because the conditions they drop already hold whenever the
+    signal is used, but this is not proven, and they are not in
+    `dv/mutants/mutants.tsv`. Row M48 is caught only by a unit run that
+    abandons a half-iteration, which the top level never does.
 * Apart from the written exceptions, no storage of `ptd_dma` or
   `ptd_encoder` holds more than 4,096 bits in flops (read from the RTL and
   the register list of `make -C syn units`). The largest are the W queue of
