@@ -290,12 +290,12 @@ an 8-core machine.
 ==================================  ==================================  ==============
 Quantity                            Result                              Target
 ==================================  ==================================  ==============
-Line coverage                       930 of 947 points, 98.20%           at least 90%
-Branch coverage                     1,708 of 1,730 points, 98.73%       at least 90%
+Line coverage                       933 of 950 points, 98.21%           at least 90%
+Branch coverage                     1,694 of 1,716 points, 98.72%       at least 90%
 Cover points hit                    89 of 89                            all
 Excluded points                     0
-Runs with data                      236
-make test with coverage             2,011 s on a loaded machine
+Runs with data                      268
+make test with coverage             2,019 s beside a netlist check
 ==================================  ==================================  ==============
 
 3. Cover points
@@ -402,7 +402,7 @@ Cover point                                  Condition                          
 ``ptd_cov_fetch.c_fetch_error_read_queued``  Descriptor read fails with a further read in flight             top fetch_err
 ``ptd_cov_cpl.c_cpl_several_records``        One record write carries two or more records                    top badparam
 ``ptd_cov_cpl.c_cpl_writes_in_flight``       Two or more record writes in flight                             top badparam
-``ptd_cov_cpl.c_cpl_error_write_queued``     Record write fails with a further write in flight               not hit
+``ptd_cov_cpl.c_cpl_error_write_queued``     Record write fails with a further write in flight               top cpl_err_inflight
 ``ptd_cov_dma.c_read_error_queued``          First error of a read transfer, another transfer held           dma amber
 ``ptd_cov_dma.c_write_error_queued``         First error of a write transfer, another transfer held          dma amber
 ===========================================  ==============================================================  ============================

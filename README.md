@@ -40,13 +40,12 @@ clock, `clk`, runs the whole block, with the target of 450 MHz on ASAP7.
 
 The test command is `make -j4 ci`, which runs lint, test, elab, coverage,
 formal and mutants. `.ci/run` installs what is missing and calls it. On a
-clean clone with an empty HOME it took 2,585 seconds on this 8-core
-machine (`.ci/run`), while a full-top synthesis, a layout and unit
-syntheses ran beside it. Of that, `make test` with coverage took 2,011
-seconds and `make mutants` 565 seconds at four jobs. The last run on an
-otherwise idle machine, before this round added 9 top-level runs, took
-1,292 seconds. 158 of the 159 top-level runs pass and `throughput_harq` is
-the one known failure.
+clean clone of commit 7032e74 with an empty HOME it passed in 2,774
+seconds on an 8-core, 24 GB machine (`.ci/run`), with the gate-inlining
+check of the netlist running beside it. Of that, `make test` with coverage
+took 2,019 seconds and `make mutants` 751 seconds at four jobs. This is
+above the half hour that CI aims at. 181 of the 182 top-level runs pass and
+`throughput_harq` is the one known failure.
 
 | Target | What it runs |
 | --- | --- |
@@ -135,20 +134,20 @@ The results below were measured by the make target named in each row.
 | DMA read rates alone, 200-cycle memory: input LLRs, HARQ read, both together | 0.98, 0.98 and 0.97 beats per cycle | one beat per cycle | `make test-dma` |
 | DMA write rates alone, 200-cycle memory | 0.88 (completion records) to 1.00 beats per cycle | | `make test-dma` |
 | Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options | every frame | `make frames` |
-| Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds | 33 of 33 pass, each up to about 150,000 cycles | every run | `make test-top` |
+| Top-level stress runs (random mixed streams, transfer errors of every kind, ring control during descriptor reads, full completion ring, reset with full queues), both builds, the pipelined section of `dv/tests/top_tests.txt` | 29 of 29 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | AXI4 manager rules of section 2.4 on every top-level run (client IDs, burst lengths and splits, transfer order per ID, write strobes, stop after an error, HARQ read after write-back), with a memory that reorders responses across IDs, interleaves read data and stalls every channel | every run passes the checker, including 9 runs with the widest memory freedom (`axi_free_*`) | every run | `make test-top` |
-| Memory responses on every top-level run against the requests of each ID (`doc/test_plan.rst`, section 1.1): each R beat and B response on the oldest open request of its ID, read data equal to the memory line, RLAST on the last beat, RRESP and BRESP of injected errors and error ranges on the right burst | no failure in any of the 159 runs, both builds (158 pass, `throughput_harq` fails on its rate only) | every run | `make test-top` |
-| Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6, each completion burst a write of its own | 13 of 13 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (`stream_timer_*`, `irq_*_ref`, `cpl_page_ref*`) |
+| Memory responses on every top-level run against the requests of each ID (`doc/test_plan.rst`, section 1.1): each R beat and B response on the oldest open request of its ID, read data equal to the memory line, RLAST on the last beat, RRESP and BRESP of injected errors and error ranges on the right burst | no failure in any of the 182 runs, both builds (181 pass, `throughput_harq` fails on its rate only) | every run | `make test-top` |
+| Interrupt reference on the ports: `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, at the exact latencies of section 6, each completion burst a write of its own | 21 of 21 runs pass | `irq` and every read exactly as section 6 gives | `make test-top` (the runs with `+irq_ref`: `stream_timer_*`, `irq_*_ref`, `cpl_page_ref*`, `cpl_cons_ignored*`, `irq_coal_edges*`, `irq_mask_pending*`, `irq_w1c_race*`) |
 | Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
 | Descriptors CONS runs ahead of the records of its ring behind a full completion ring of 4 entries, decode and encode ring | 23 and 43 on the default build, 24 and 18 on the build without options | at most 25 and 44, 20 for the encode ring without the encoder (section 4.3) | `make test-top` (`cpl_full_cons*`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
-| Line, branch and cover-point coverage of `rtl/*.sv` | 98.20 % of lines (930 of 947 points), 98.73 % of branches (1,708 of 1,730), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
+| Line, branch and cover-point coverage of `rtl/*.sv` | 98.21 % of lines (933 of 950 points), 98.72 % of branches (1,694 of 1,716), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 31 invariants) on rings of 2 (26 s) and on rings of 2 and 4 (32 s) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | `make formal` run time, 20 tasks two at a time | 384 s in all, longest task 74 s (`k64_m1`), load about 11 | | `make -j2 formal` |
-| Deliberate test bugs | 30 of 30 closed in one pass: 29 killed by their own test, M16 equivalent (eqy), none waived; 565 s at 4 jobs with ccache on a loaded machine | every row closed, at most two waived | `make mutants` (in `make ci`) |
+| Deliberate test bugs | 42 of 42 closed in one pass (21 control, 21 datapath rows): 41 killed by their own test, M16 equivalent (eqy), none waived, 751 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 28,219 (+278.3), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The expander is from tree ea64c15 (unchanged since), the two encoder core pieces from tree d8063b6, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,733 cells (147,688 flops, 399 macros), 285,837 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree 0b7dca7, whose synthesizable RTL is that of this release (synthesis 1 h 16 min and 5.7 GB peak, 1 h 24 min and 6.4 GB with the timing and unit reports, beside a layout and the tests), reports in `syn/signoff/ptd_top` |
@@ -242,7 +241,11 @@ ptd_enc_output_flat       FAIL no kept reports
   are mapped eight times, which is most of the 1 h 16 min.
 * `make test-gl-top` has not run on any netlist. Verilator needs more than
   9.7 GB for the 1.27 million-cell netlist, more than was free beside the
-  layouts.
+  layouts. On the netlist of tree 0b7dca7 its first steps ran: `make
+  test-gl-cells` passed, and `make test-gl-inline` proved five modules and
+  then spent over an hour in the equivalence check of a sixth (the QPP test
+  of the job queue) before it was stopped. The inline check has no time
+  limit of its own.
 * Layout (`make -C syn pnr-report`, table above) is clean and kept for
   `ptd_csr` only. The other units miss or have not run:
   - `ptd_siso_engine` (55,654 cells after synthesis, 7,204 flops) was laid
