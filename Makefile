@@ -44,10 +44,10 @@ mutants: | $(if $(filter ci,$(MAKECMDGOALS)),test)
 # =============================================================================
 # Lint
 # =============================================================================
-lint: format-check lint-default lint-minimal tb-lint
+lint: format-check lint-default lint-minimal tb-lint lint-formal
 
 FORMAT_FLAGS := rtl/lint/verible_format.flags
-FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/chk/*.sv rtl/asap7/*.sv))
+FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/chk/*.sv rtl/asap7/*.sv formal/*.sv))
 
 format-check:
 	@FORMATTER=$(FORMATTER) scripts/format_check.sh $(FORMAT_FLAGS) $(FORMAT_FILES)

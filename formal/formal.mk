@@ -1,5 +1,5 @@
 # =============================================================================
-# formal.mk : SymbiYosys proofs of the AGU and job queue
+# formal.mk : SymbiYosys proofs of the AGU and job queue, and their lint
 # =============================================================================
 
 BUILD ?= build
@@ -19,6 +19,35 @@ FORMAL_RUNS := $(addprefix ptd_jq.,$(FORMAL_JQ_LONG)) \
                $(addprefix ptd_agu.,$(FORMAL_AGU_TASKS)) \
                $(addprefix ptd_jq.,$(FORMAL_JQ_SHORT))
 
+# =============================================================================
+# Lint
+# =============================================================================
+# Each harness with the sources of its proof, at its default parameters
+FORMAL_AGU_SRC := rtl/ptd_pkg.sv rtl/ptd_job_if.sv rtl/ptd_dma_rd_if.sv rtl/ptd_half_if.sv \
+                  rtl/ptd_addr_if.sv rtl/ptd_dma_rd_idle.sv rtl/ptd_agu_prep.sv rtl/ptd_agu.sv \
+                  $(FORMAL_DIR)/ptd_agu_formal.sv
+FORMAL_JQ_SRC  := rtl/ptd_pkg.sv rtl/ptd_csr_if.sv rtl/ptd_dma_rd_if.sv rtl/ptd_dma_wr_if.sv \
+                  rtl/ptd_job_if.sv rtl/ptd_ram_1r1w.sv rtl/ptd_jq_fetch.sv rtl/ptd_jq_ring.sv \
+                  $(FORMAL_DIR)/ptd_jq_qpp_stub.sv rtl/ptd_jq_check.sv rtl/ptd_jq_complete.sv \
+                  rtl/ptd_jq_irq.sv rtl/ptd_job_queue.sv $(FORMAL_DIR)/ptd_formal_calm.sv \
+                  $(FORMAL_DIR)/ptd_jq_formal.sv
+FORMAL_CPL_SRC := rtl/ptd_pkg.sv rtl/ptd_dma_wr_if.sv rtl/ptd_ram_1r1w.sv rtl/ptd_jq_complete.sv \
+                  $(FORMAL_DIR)/ptd_formal_calm.sv $(FORMAL_DIR)/ptd_jq_cpl_formal.sv
+
+FORMAL_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/ptd_lint.vlt $(FORMAL_DIR)/ptd_formal_lint.vlt
+
+.PHONY: lint-formal
+lint-formal:
+	$(FORMAL_LINT) --top-module ptd_agu_formal $(FORMAL_AGU_SRC)
+	$(SLANG) -q --top ptd_agu_formal $(FORMAL_AGU_SRC)
+	$(FORMAL_LINT) --top-module ptd_jq_formal $(FORMAL_JQ_SRC)
+	$(SLANG) -q --top ptd_jq_formal $(FORMAL_JQ_SRC)
+	$(FORMAL_LINT) --top-module ptd_jq_cpl_formal $(FORMAL_CPL_SRC)
+	$(SLANG) -q --top ptd_jq_cpl_formal $(FORMAL_CPL_SRC)
+
+# =============================================================================
+# Proofs
+# =============================================================================
 .PHONY: formal
 formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .pass,$(FORMAL_RUNS)))
 	@cat $^

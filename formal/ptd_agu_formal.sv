@@ -11,7 +11,8 @@ module ptd_agu_formal
 ) (
     input logic clk,
     input k_t   f1,
-    input k_t   f2
+    input k_t   f2,
+    input logic job_drop
 );
 
   localparam int unsigned K_LIMIT = 64;
@@ -60,11 +61,9 @@ module ptd_agu_formal
   // Job under test
   // ===========================================================================
   // The free coefficients are sampled in the first cycle and held
-  logic [7:0] step;
+  logic [7:0] step = '0;
   k_t         f1_q;
   k_t         f2_q;
-
-  initial step = '0;
 
   always_ff @(posedge clk) begin
     if (step == '0) begin
@@ -84,21 +83,17 @@ module ptd_agu_formal
   // Reset, one job, hand-over, interleaved half-iteration
   // ===========================================================================
   logic rst_n;
-  logic sent;
-  logic switched;
-  logic started;
-
-  initial begin
-    sent     = 1'b0;
-    switched = 1'b0;
-    started  = 1'b0;
-  end
+  logic sent = 1'b0;
+  logic switched = 1'b0;
+  logic started = 1'b0;
+  logic job_switch = 1'b0;
+  logic half_start = 1'b0;
 
   ptd_job_if job_in ();
   ptd_job_if job_out ();
   ptd_dma_rd_if table_rd ();
   ptd_half_if half ();
-  ptd_addr_if addr ();
+  ptd_addr_if address ();
 
   assign rst_n = step > 8'd1;
 
@@ -126,21 +121,21 @@ module ptd_agu_formal
     table_rd.data_last  = 1'b0;
     table_rd.data_err   = 1'b0;
     table_rd.data_resp  = '0;
-    addr.ready          = 1'b1;
-  end
-
-  initial begin
-    half.job_switch = 1'b0;
-    half.half_start = 1'b0;
+    address.ready       = 1'b1;
   end
 
   always_ff @(posedge clk) begin
-    half.job_switch  <= rst_n && half.agu_ready && !switched && !half.job_switch;
-    half.half_start  <= switched && !started && !half.half_start;
+    job_switch       <= rst_n && half.agu_ready && !switched && !job_switch;
+    half_start       <= switched && !started && !half_start;
     half.half_index  <= 6'd1;
     half.constituent <= 1'b1;
     half.hd_set      <= 1'b1;
   end
+
+  // A prepared job may be dropped in any cycle
+  assign half.job_switch = job_switch;
+  assign half.half_start = half_start;
+  assign half.job_drop   = job_drop;
 
   ptd_agu #(
       .TABLE_EN(1'b0)
@@ -151,7 +146,7 @@ module ptd_agu_formal
       .job_out (job_out.src),
       .table_rd(table_rd.client),
       .half    (half.agu),
-      .addr    (addr.src)
+      .addr    (address.src)
   );
 
   // Direct form of the permutation, independent of the step recursion
@@ -163,7 +158,23 @@ module ptd_agu_formal
   // Bank map
   // ===========================================================================
   // Window and chunk floors come from comparisons with constant multiples
-  logic [     K_LIMIT-1:0] seen;
+  function automatic logic [3:0] subbank_of(input logic [A_W:0] a);
+    logic [A_W:0] pair;
+    logic [  2:0] window;
+    logic [  2:0] chunk;
+    window = '0;
+    for (int w = 1; w < WINDOWS; w++) begin
+      if (a >= (A_W + 1)'(STEPS * w)) window = 3'(w);
+    end
+    pair  = (a - (A_W + 1)'(STEPS) * (A_W + 1)'(window)) >> 1;
+    chunk = '0;
+    for (int c = 1; c < BANKS_PER_WINDOW; c++) begin
+      if (pair >= (A_W + 1)'(ROWS * c)) chunk = 3'(c);
+    end
+    return {window * 3'(BANKS_PER_WINDOW) + chunk, a[0]};
+  endfunction
+
+  logic [     K_LIMIT-1:0] seen = '0;
   logic [     K_LIMIT-1:0] beat_mask;
   logic [EXT_SUBBANKS-1:0] bank_mask;
   logic [             4:0] lanes_on;
@@ -171,14 +182,8 @@ module ptd_agu_formal
   logic [             4:0] subbanks;
   logic                    in_range;
   logic                    on_formula;
-  logic                    done;
-  logic [             4:0] beats;
-
-  initial begin
-    seen  = '0;
-    done  = 1'b0;
-    beats = '0;
-  end
+  logic                    done = 1'b0;
+  logic [             4:0] beats = '0;
 
   always_comb begin
     beat_mask  = '0;
@@ -187,29 +192,13 @@ module ptd_agu_formal
     in_range   = 1'b1;
     on_formula = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (addr.lane_en[lane]) begin
-        logic [A_W:0] a;
-        logic [A_W:0] pair;
-        logic [  2:0] window;
-        logic [  2:0] chunk;
-        logic [  3:0] bank;
-        a      = (A_W + 1)'(addr.addr[lane]);
-        window = '0;
-        for (int w = 1; w < WINDOWS; w++) begin
-          if (a >= (A_W + 1)'(STEPS * w)) window = 3'(w);
-        end
-        pair  = (a - (A_W + 1)'(STEPS) * (A_W + 1)'(window)) >> 1;
-        chunk = '0;
-        for (int c = 1; c < BANKS_PER_WINDOW; c++) begin
-          if (pair >= (A_W + 1)'(ROWS * c)) chunk = 3'(c);
-        end
-        bank = 4'(window) * 4'(BANKS_PER_WINDOW) + 4'(chunk);
+      if (address.lane_en[lane]) begin
         lanes_on = lanes_on + 1'b1;
-        in_range = in_range && addr.addr[lane] < k_t'(K_VALUE);
+        in_range = in_range && address.addr[lane] < k_t'(K_VALUE);
         on_formula = on_formula &&
-            addr.addr[lane] == k_t'(qpp(lane / 2 * STEPS + lane % 2 + 2 * beats));
-        beat_mask = beat_mask | (K_LIMIT'(1) << a[A_W-1:0]);
-        bank_mask = bank_mask | (EXT_SUBBANKS'(1) << {bank[2:0], a[0]});
+            address.addr[lane] == k_t'(qpp(20'(lane / 2 * STEPS + lane % 2 + 2 * beats)));
+        beat_mask = beat_mask | (K_LIMIT'(1) << address.addr[lane][A_W-1:0]);
+        bank_mask = bank_mask | (EXT_SUBBANKS'(1) << subbank_of((A_W + 1)'(address.addr[lane])));
       end
     end
     addresses = 5'($countones(beat_mask));
@@ -220,15 +209,15 @@ module ptd_agu_formal
   // Checks
   // ===========================================================================
   always_ff @(posedge clk) begin
-    if (rst_n && addr.valid && addr.ready) begin
+    if (rst_n && address.valid && address.ready) begin
       seen  <= seen | beat_mask;
       beats <= beats + 1'b1;
-      if (addr.last) done <= 1'b1;
+      if (address.last) done <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && addr.valid) begin
+    if (rst_n && address.valid) begin
       a_lanes : assert (lanes_on == 5'(2 * WINDOWS));
       a_range : assert (in_range);
       a_qpp : assert (on_formula);
@@ -238,7 +227,7 @@ module ptd_agu_formal
       a_no_overrun : assert (!done);
     end
     if (done) begin
-      a_complete : assert (seen == (K_LIMIT'(1) << K_VALUE) - 1'b1);
+      a_complete : assert (seen == {K_LIMIT{1'b1}} >> (K_LIMIT - K_VALUE));
     end
     a_finished : assert (step < 8'(FINISH_BY) || done);
     c_done : cover (done);

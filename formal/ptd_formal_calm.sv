@@ -16,23 +16,20 @@ module ptd_formal_calm #(
     output logic [7:0] calm_cycles
 );
 
-  logic [1:0] reset_count;
-  logic [7:0] free_cycles;
+  logic [1:0] reset_count = '0;
+  logic [7:0] free_cycles = '0;
+  logic       calm_seen = 1'b0;
+  logic [7:0] calm_count = '0;
 
-  initial begin
-    reset_count = '0;
-    calm        = 1'b0;
-    calm_cycles = '0;
-    free_cycles = '0;
-  end
-
-  assign rst_n = reset_count == 2'd3;
+  assign rst_n       = reset_count == 2'd3;
+  assign calm        = calm_seen;
+  assign calm_cycles = calm_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) reset_count <= reset_count + 1'b1;
-    if (LIVE && rst_n && !calm) free_cycles <= free_cycles + 1'b1;
-    if (LIVE && rst_n && (quiet || free_cycles == 8'(CALM_BY))) calm <= 1'b1;
-    if (calm && calm_cycles != '1) calm_cycles <= calm_cycles + 1'b1;
+    if (LIVE && rst_n && !calm_seen) free_cycles <= free_cycles + 1'b1;
+    if (LIVE && rst_n && (quiet || free_cycles == 8'(CALM_BY))) calm_seen <= 1'b1;
+    if (calm_seen && calm_count != '1) calm_count <= calm_count + 1'b1;
   end
 
 endmodule

@@ -82,13 +82,13 @@ module ptd_jq_cpl_formal
   // taken and numbers its jobs from zero. The third source, which carries
   // encode jobs in builds without the encoder, stays idle as in the default
   // build.
-  logic      [SOURCES-1:0]               done_valid;
-  logic      [SOURCES-1:0]               done_ready;
-  job_t      [SOURCES-1:0]               done_job;
-  logic      [  PATHS-1:0]               offering;
-  logic      [  PATHS-1:0][INDEX_W-1:0]  next_index;
-  status_e   [  PATHS-1:0]               held_status;
-  logic      [  PATHS-1:0][        1:0]  held_tag;
+  logic    [SOURCES-1:0]              done_valid;
+  logic    [SOURCES-1:0]              done_ready;
+  job_t    [SOURCES-1:0]              done_job;
+  logic    [  PATHS-1:0]              offering;
+  logic    [  PATHS-1:0][INDEX_W-1:0] next_index;
+  status_e [  PATHS-1:0]              held_status;
+  logic    [  PATHS-1:0][        1:0] held_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,26 +126,26 @@ module ptd_jq_cpl_formal
   // ===========================================================================
   ptd_dma_wr_if cpl_wr ();
 
-  ring_idx_t cpl_prod;
-  logic      cpl_err_valid;
-  logic [1:0] cpl_err_resp;
-  ring_idx_t cpl_err_index;
-  logic      record_done;
-  logic      record_error;
-  ring_idx_t record_index;
-  ring_idx_t take_slot;
-  logic [$clog2(CPL_SLOTS+1)-1:0] records_held;
+  ring_idx_t                           cpl_prod;
+  logic                                cpl_err_valid;
+  logic      [                    1:0] cpl_err_resp;
+  ring_idx_t                           cpl_err_index;
+  logic                                record_done;
+  logic                                record_error;
+  ring_idx_t                           record_index;
+  ring_idx_t                           take_slot;
+  logic      [$clog2(CPL_SLOTS+1)-1:0] records_held;
 
-  slot_t cpl_cons;
-  logic  cpl_take;
-  logic  cpl_reset;
-  logic  cpl_err_clear;
-  logic  idle;
+  slot_t                               cpl_cons;
+  logic                                cpl_take;
+  logic                                cpl_reset;
+  logic                                cpl_err_clear;
+  logic                                idle;
 
   // The register file commits one write per cycle
   assign cpl_take      = (calm || (cpl_consume && !cpl_config && !err_clear)) &&
       cpl_cons != slot_t'(cpl_prod);
-  assign cpl_reset     = !calm && cpl_config && !cpl_consume && !err_clear && idle;
+  assign cpl_reset = !calm && cpl_config && !cpl_consume && !err_clear && idle;
   assign cpl_err_clear = (calm || (err_clear && !cpl_config && !cpl_consume)) && cpl_err_valid;
 
   always_ff @(posedge clk) begin
@@ -201,17 +201,17 @@ module ptd_jq_cpl_formal
   logic                     wr_ok;
   slot_t                    record_slot;
 
-  assign cpl_wr.req_ready  = !wr_open[wr_tail] && (calm || cpl_req_ready);
+  assign cpl_wr.req_ready = !wr_open[wr_tail] && (calm || cpl_req_ready);
   assign cpl_wr.data_ready = wr_open[wr_fill] && !wr_filled[wr_fill] && (calm || cpl_data_ready);
-  assign cpl_wr.rsp_valid  = wr_open[wr_head] && wr_filled[wr_head] && (calm || cpl_rsp_valid);
-  assign cpl_wr.rsp_err    = !calm && cpl_rsp_err;
+  assign cpl_wr.rsp_valid = wr_open[wr_head] && wr_filled[wr_head] && (calm || cpl_rsp_valid);
+  assign cpl_wr.rsp_err = !calm && cpl_rsp_err;
   assign cpl_wr.rsp_resp   = cpl_wr.rsp_err ? (cpl_rsp_slverr ? RESP_SLVERR : RESP_DECERR)
                                             : RESP_OKAY;
-  assign wr_push           = cpl_wr.req_valid && cpl_wr.req_ready;
-  assign wr_data           = cpl_wr.data_valid && cpl_wr.data_ready;
-  assign wr_done           = cpl_wr.rsp_valid && cpl_wr.rsp_ready;
-  assign wr_ok             = wr_done && !cpl_wr.rsp_err;
-  assign record_slot       = (wr_slot[wr_fill] + wr_beat) & CPL_LOG'(CPL_MASK);
+  assign wr_push = cpl_wr.req_valid && cpl_wr.req_ready;
+  assign wr_data = cpl_wr.data_valid && cpl_wr.data_ready;
+  assign wr_done = cpl_wr.rsp_valid && cpl_wr.rsp_ready;
+  assign wr_ok = wr_done && !cpl_wr.rsp_err;
+  assign record_slot = (wr_slot[wr_fill] + wr_beat) & CPL_LOG'(CPL_MASK);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -353,7 +353,7 @@ module ptd_jq_cpl_formal
 
   always_ff @(posedge clk) begin
     if (calm && calm_cycles == '0) begin
-      drain_limit <= pending == '0 ? 8'd1 : 8'(DRAIN_FIRST + DRAIN_NEXT * (pending - 1));
+      drain_limit <= pending == '0 ? 8'd1 : 8'(DRAIN_FIRST + DRAIN_NEXT * (32'(pending) - 1));
     end
   end
 

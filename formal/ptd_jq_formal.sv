@@ -17,7 +17,7 @@ module ptd_jq_formal
 
     // software
     input logic [1:0]                         doorbell,
-    input logic [1:0][  RING_LOG-1:0]         doorbell_step,
+    input logic [1:0][     RING_LOG-1:0]      doorbell_step,
     input logic [1:0][(1<<RING_LOG)-1:0][1:0] doorbell_kind,
     input logic [1:0]                         enable_flip,
     input logic [1:0]                         ring_config,
@@ -89,7 +89,7 @@ module ptd_jq_formal
   ptd_job_if dec_done ();
   ptd_job_if enc_job ();
   ptd_job_if enc_done ();
-  logic irq;
+  logic                                          irq;
 
   // ===========================================================================
   // Descriptor rings in memory
@@ -98,38 +98,37 @@ module ptd_jq_formal
   // doorbell past it, and flips the slot's generation bit. The tag carries
   // the kind, the generation bit, the ring and the slot. A slot from CONS to
   // PROD - 1 is left alone.
-  logic  [RINGS-1:0][DESC_SLOTS-1:0][1:0] kind;
-  logic  [RINGS-1:0][DESC_SLOTS-1:0]      generation;
-  logic  [RINGS-1:0][DESC_SLOTS-1:0]      fetch_failed;
-  logic  [RINGS-1:0]                      short_ring;
-  logic  [RINGS-1:0]                      enable;
-  slot_t [RINGS-1:0]                      prod;
-  slot_t [RINGS-1:0]                      prod_last;
-  slot_t [RINGS-1:0]                      ring_mask;
-  slot_t [RINGS-1:0]                      cons;
-  slot_t [RINGS-1:0]                      room;
-  logic  [RINGS-1:0]                      ring_call;
-  logic  [RINGS-1:0]                      ring_reset;
+  logic  [       RINGS-1:0][DESC_SLOTS-1:0][1:0] kind;
+  logic  [       RINGS-1:0][DESC_SLOTS-1:0]      generation;
+  logic  [       RINGS-1:0][DESC_SLOTS-1:0]      fetch_failed;
+  logic  [       RINGS-1:0]                      short_ring;
+  logic  [       RINGS-1:0]                      enable;
+  slot_t [       RINGS-1:0]                      prod;
+  slot_t [       RINGS-1:0]                      prod_last;
+  slot_t [       RINGS-1:0]                      ring_mask;
+  slot_t [       RINGS-1:0]                      cons;
+  slot_t [       RINGS-1:0]                      room;
+  logic  [       RINGS-1:0]                      ring_call;
+  logic  [       RINGS-1:0]                      ring_reset;
 
   // head transfer of the read model below
-  logic                                   rd_head;
-  logic  [RD_TRANSFERS-1:0]               rd_ring;
-  slot_t                                  beat_slot;
+  logic                                          rd_head;
+  logic  [RD_TRANSFERS-1:0]                      rd_ring;
+  slot_t                                         beat_slot;
 
   // The register file commits one write per cycle
-  logic  [5:0]                            write;
-  logic                                   write_one;
+  logic  [             5:0]                      write;
+  logic                                          write_one;
 
   assign write     = {doorbell, enable_flip, ring_config};
   assign write_one = !calm && (write & (write - 1'b1)) == '0;
 
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
-      ring_mask[ring]  = short_ring[ring] ? slot_t'(1) : '1;
-      cons[ring]       = slot_t'(regs.ring_cons[ring]);
-      room[ring]       = ring_mask[ring] - ((prod[ring] - cons[ring]) & ring_mask[ring]);
-      ring_reset[ring] = write_one && ring_config[ring] && !enable[ring] &&
-          !regs.ring_active[ring];
+      ring_mask[ring] = short_ring[ring] ? slot_t'(1) : '1;
+      cons[ring] = slot_t'(regs.ring_cons[ring]);
+      room[ring] = ring_mask[ring] - ((prod[ring] - cons[ring]) & ring_mask[ring]);
+      ring_reset[ring] = write_one && ring_config[ring] && !enable[ring] && !regs.ring_active[ring];
       ring_call[ring]  = write_one && doorbell[ring] && doorbell_step[ring] != '0 &&
           doorbell_step[ring] <= room[ring];
     end
@@ -241,29 +240,34 @@ module ptd_jq_formal
   logic                        req_base;
   logic     [       TAG_W-1:0] beat_tag;
 
-  assign rd_fail            = !calm && desc_data_err;
-  assign desc_rd.req_ready  = !rd_open[rd_tail] && (calm || desc_req_ready);
+  assign rd_fail = !calm && desc_data_err;
+  assign desc_rd.req_ready = !rd_open[rd_tail] && (calm || desc_req_ready);
   assign desc_rd.data_valid = rd_open[rd_head] && (calm || desc_data_valid);
-  assign desc_rd.data_err   = desc_rd.data_valid && rd_fail;
+  assign desc_rd.data_err = desc_rd.data_valid && rd_fail;
   assign desc_rd.data_resp  = desc_rd.data_err ? (desc_data_slverr ? RESP_SLVERR : RESP_DECERR)
                                                : RESP_OKAY;
-  assign desc_rd.data_last  = rd_fail || rd_beat == rd_beats[rd_head] - 1'b1;
+  assign desc_rd.data_last = rd_fail || rd_beat == rd_beats[rd_head] - 1'b1;
   assign desc_rd.data_bytes = rd_fail ? '0 : (BEAT_OFS_W + 1)'(BEAT_BYTES);
-  assign rd_push            = desc_rd.req_valid && desc_rd.req_ready;
-  assign rd_pop             = desc_rd.data_valid && desc_rd.data_ready && desc_rd.data_last;
+  assign rd_push = desc_rd.req_valid && desc_rd.req_ready;
+  assign rd_pop = desc_rd.data_valid && desc_rd.data_ready && desc_rd.data_last;
 
   // Address bit 17 tells the rings apart, and neither base has a bit below
   // the slot index, so the address splits without a subtraction.
-  assign req_ring  = desc_rd.req_addr[ENC_BIT];
+  assign req_ring = desc_rd.req_addr[ENC_BIT];
   assign req_first = desc_rd.req_addr[SLOT_LSB+:RING_LOG];
   assign req_count = slot_t'(desc_rd.req_len >> DESC_ALIGN_W);
   assign req_base  = desc_rd.req_addr[ADDR_W-1:SLOT_LSB+RING_LOG] ==
       (req_ring ? ENC_BASE[ADDR_W-1:SLOT_LSB+RING_LOG] : DEC_BASE[ADDR_W-1:SLOT_LSB+RING_LOG]);
   assign beat_slot = (rd_first[rd_head] + slot_t'(rd_beat >> 2)) & ring_mask[rd_ring[rd_head]];
-  assign beat_tag  = tag_of(kind[rd_ring[rd_head]][beat_slot],
-                            generation[rd_ring[rd_head]][beat_slot], rd_ring[rd_head], beat_slot);
-  assign desc_rd.data = rd_beat[1:0] == '0 ?
-      first_beat(rd_ring[rd_head], kind[rd_ring[rd_head]][beat_slot], beat_tag) : '0;
+  assign beat_tag = tag_of(
+      kind[rd_ring[rd_head]][beat_slot],
+      generation[rd_ring[rd_head]][beat_slot],
+      rd_ring[rd_head],
+      beat_slot
+  );
+  assign desc_rd.data = rd_beat[1:0] == '0 ? first_beat(
+      rd_ring[rd_head], kind[rd_ring[rd_head]][beat_slot], beat_tag
+  ) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -294,17 +298,17 @@ module ptd_jq_formal
   // ===========================================================================
   // The paths take job tokens when they are ready and return none, so the
   // completion unit stays idle and drops out of the model.
-  assign dec_job.ready       = calm || path_ready[RING_DEC];
-  assign enc_job.ready       = calm || path_ready[RING_ENC];
-  assign dec_done.valid      = 1'b0;
-  assign dec_done.job        = '0;
-  assign enc_done.valid      = 1'b0;
-  assign enc_done.job        = '0;
-  assign cpl_wr.req_ready    = 1'b0;
-  assign cpl_wr.data_ready   = 1'b0;
-  assign cpl_wr.rsp_valid    = 1'b0;
-  assign cpl_wr.rsp_err      = 1'b0;
-  assign cpl_wr.rsp_resp     = RESP_OKAY;
+  assign dec_job.ready     = calm || path_ready[RING_DEC];
+  assign enc_job.ready     = calm || path_ready[RING_ENC];
+  assign dec_done.valid    = 1'b0;
+  assign dec_done.job      = '0;
+  assign enc_done.valid    = 1'b0;
+  assign enc_done.job      = '0;
+  assign cpl_wr.req_ready  = 1'b0;
+  assign cpl_wr.data_ready = 1'b0;
+  assign cpl_wr.rsp_valid  = 1'b0;
+  assign cpl_wr.rsp_err    = 1'b0;
+  assign cpl_wr.rsp_resp   = RESP_OKAY;
 
   ptd_job_queue #(
       .QUEUE_DEPTH  (QUEUE_DEPTH),
@@ -399,10 +403,10 @@ module ptd_jq_formal
   // A failed read beat of the descriptor allows FETCH_ERR, and such a token
   // carries no tag. Otherwise the token carries its descriptor's tag, and
   // the status and failing field are those of the kind in the tag.
-  function automatic logic outcome_right(input open_t job, input job_t token);
+  function automatic logic outcome_right(input open_t job, input job_t issued);
     status_e    expect_status;
     logic [7:0] expect_field;
-    unique case (token.tag[TAG_W-1-:2])
+    unique case (issued.tag[TAG_W-1-:2])
       KIND_GOOD: begin
         expect_status = ST_OK;
         expect_field  = 8'(FLD_NONE);
@@ -420,13 +424,13 @@ module ptd_jq_formal
         expect_field  = 8'(FLD_E);
       end
     endcase
-    return (token.status == expect_status && token.err_field == expect_field) ||
-        (token.status == ST_FETCH_ERR && job.failed);
+    return (issued.status == expect_status && issued.err_field == expect_field) ||
+        (issued.status == ST_FETCH_ERR && job.failed);
   endfunction
 
-  function automatic logic tag_right(input logic ring, input open_t job, input job_t token);
-    return token.status == ST_FETCH_ERR ||
-        token.tag == 32'(tag_of(token.tag[TAG_W-1-:2], job.flip, ring, job.index));
+  function automatic logic tag_right(input logic ring, input open_t job, input job_t issued);
+    return issued.status == ST_FETCH_ERR ||
+        issued.tag == 32'(tag_of(issued.tag[TAG_W-1-:2], job.flip, ring, job.index));
   endfunction
 
   // ===========================================================================
@@ -442,7 +446,8 @@ module ptd_jq_formal
   always_comb begin
     pending = '0;
     for (int ring = 0; ring < RINGS; ring++) begin
-      pending += 8'(open_count[ring]) + 8'((prod[ring] - cons_last[ring]) & ring_mask[ring]);
+      pending += 8'(open_count[ring]) +
+          8'(slot_t'((prod[ring] - cons_last[ring]) & ring_mask[ring]));
     end
     drain_sum = 9'(DRAIN_FIRST) + 9'(DRAIN_NEXT) * (9'(pending) - 9'd1);
   end
@@ -466,26 +471,28 @@ module ptd_jq_formal
 
   always_ff @(posedge clk) begin
     if (rst_n && rd_push) begin
-      a_read_window : assert (req_base && req_count != '0 &&
-                              read_offset + req_count <= read_window);
+      a_read_window :
+      assert (req_base && req_count != '0 && read_offset + req_count <= read_window);
     end
   end
 
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        a_cons_step : assert (reset_seen[ring] || cons_step[ring] == '0 ||
-                              cons_step[ring] == slot_t'(1));
-        a_cons_range : assert (regs.ring_cons[ring] == ring_idx_t'(cons[ring]) &&
-                               (cons[ring] & ~ring_mask[ring]) == '0);
+        a_cons_step :
+        assert (reset_seen[ring] || cons_step[ring] == '0 || cons_step[ring] == slot_t'(1));
+        a_cons_range :
+        assert (regs.ring_cons[ring] == ring_idx_t'(cons[ring]) &&
+                (cons[ring] & ~ring_mask[ring]) == '0);
         if (consume[ring]) begin
           a_cons_bound : assert (((prod_last[ring] - cons_last[ring]) & ring_mask[ring]) != '0);
         end
         a_open_bound : assert (open_count[ring] <= OPEN_W'(OPEN_MAX));
         if (token[ring]) begin
           a_job_consumed : assert (open_count[ring] != '0);
-          a_job_order : assert (token_job[ring].ring == ring_e'(ring) &&
-                                token_job[ring].ring_index == ring_idx_t'(open_head[ring].index));
+          a_job_order :
+          assert (token_job[ring].ring == ring_e'(ring) &&
+                  token_job[ring].ring_index == ring_idx_t'(open_head[ring].index));
           a_job_status : assert (outcome_right(open_head[ring], token_job[ring]));
           a_job_tag : assert (tag_right(ring[0], open_head[ring], token_job[ring]));
         end
@@ -600,46 +607,46 @@ module ptd_jq_formal
   // ===========================================================================
   // Design state
   // ===========================================================================
-  ring_idx_t [      RINGS-1:0]                        fetch_index;
-  logic      [      RINGS-1:0][        ROOM_W-1:0]    reserved;
-  transfer_t [RD_TRANSFERS-1:0]                       transfer;
-  logic      [RD_TRANSFERS-1:0]                       transfer_live;
-  logic      [ XFER_SLOT_W-1:0]                       xfer_head;
-  logic      [ XFER_SLOT_W-1:0]                       xfer_tail;
-  logic      [ XFER_FILL_W-1:0]                       xfer_fill;
-  logic                                               req_pending;
-  logic      [XFER_BEATS_W-1:0]                       xfer_beats;
-  ring_idx_t                                          push_index;
+  ring_idx_t [       RINGS-1:0]                   fetch_index;
+  logic      [       RINGS-1:0][      ROOM_W-1:0] reserved;
+  transfer_t [RD_TRANSFERS-1:0]                   transfer;
+  logic      [RD_TRANSFERS-1:0]                   transfer_live;
+  logic      [ XFER_SLOT_W-1:0]                   xfer_head;
+  logic      [ XFER_SLOT_W-1:0]                   xfer_tail;
+  logic      [ XFER_FILL_W-1:0]                   xfer_fill;
+  logic                                           req_pending;
+  logic      [XFER_BEATS_W-1:0]                   xfer_beats;
+  ring_idx_t                                      push_index;
 
-  ring_idx_t [      RINGS-1:0][   QUEUE_DEPTH-1:0]    entry_index;
-  logic      [      RINGS-1:0][   QUEUE_DEPTH-1:0]    entry_err;
-  logic      [      RINGS-1:0][       ENTRY_W-1:0]    entry_head;
-  logic      [      RINGS-1:0][       ENTRY_W-1:0]    entry_tail;
-  logic      [      RINGS-1:0][  ENTRY_FILL_W-1:0]    entry_fill;
-  beat_t     [      RINGS-1:0][          ROWS-1:0]    queue_row;
-  logic      [      RINGS-1:0]                        reading;
-  logic      [      RINGS-1:0][        BEAT_W-1:0]    read_beat;
-  logic      [      RINGS-1:0]                        capture;
-  logic      [      RINGS-1:0][        BEAT_W-1:0]    capture_beat;
-  logic      [      RINGS-1:0]                        capture_last;
-  beat_t     [      RINGS-1:0]                        row_data;
-  beat_t     [      RINGS-1:0][    DESC_BEATS-1:0]    assembly;
-  logic      [      RINGS-1:0]                        assembly_valid;
-  ring_idx_t [      RINGS-1:0]                        assembly_index;
-  logic      [      RINGS-1:0]                        assembly_err;
-  logic      [      RINGS-1:0]                        issue_pick;
-  logic      [      RINGS-1:0]                        retire_pick;
-  logic      [      RINGS-1:0][        HELD_W-1:0]    checking;
-  logic      [      RINGS-1:0][        HELD_W-1:0]    held;
+  ring_idx_t [       RINGS-1:0][ QUEUE_DEPTH-1:0] entry_index;
+  logic      [       RINGS-1:0][ QUEUE_DEPTH-1:0] entry_err;
+  logic      [       RINGS-1:0][     ENTRY_W-1:0] entry_head;
+  logic      [       RINGS-1:0][     ENTRY_W-1:0] entry_tail;
+  logic      [       RINGS-1:0][ENTRY_FILL_W-1:0] entry_fill;
+  beat_t     [       RINGS-1:0][        ROWS-1:0] queue_row;
+  logic      [       RINGS-1:0]                   reading;
+  logic      [       RINGS-1:0][      BEAT_W-1:0] read_beat;
+  logic      [       RINGS-1:0]                   capture;
+  logic      [       RINGS-1:0][      BEAT_W-1:0] capture_beat;
+  logic      [       RINGS-1:0]                   capture_last;
+  beat_t     [       RINGS-1:0]                   row_data;
+  beat_t     [       RINGS-1:0][  DESC_BEATS-1:0] assembly;
+  logic      [       RINGS-1:0]                   assembly_valid;
+  ring_idx_t [       RINGS-1:0]                   assembly_index;
+  logic      [       RINGS-1:0]                   assembly_err;
+  logic      [       RINGS-1:0]                   issue_pick;
+  logic      [       RINGS-1:0]                   retire_pick;
+  logic      [       RINGS-1:0][      HELD_W-1:0] checking;
+  logic      [       RINGS-1:0][      HELD_W-1:0] held;
 
-  logic      [      RINGS-1:0][               1:0]    check_state;
-  job_t      [      RINGS-1:0]                        check_job;
-  logic      [      RINGS-1:0]                        products_right;
-  logic      [      RINGS-1:0]                        fields_right;
-  logic      [      RINGS-1:0]                        fails_right;
-  logic      [      RINGS-1:0]                        qpp_wanted;
-  logic      [      RINGS-1:0]                        qpp_busy;
-  logic      [      RINGS-1:0]                        qpp_result;
+  logic      [       RINGS-1:0][             1:0] check_state;
+  job_t      [       RINGS-1:0]                   check_job;
+  logic      [       RINGS-1:0]                   products_right;
+  logic      [       RINGS-1:0]                   fields_right;
+  logic      [       RINGS-1:0]                   fails_right;
+  logic      [       RINGS-1:0]                   qpp_wanted;
+  logic      [       RINGS-1:0]                   qpp_busy;
+  logic      [       RINGS-1:0]                   qpp_result;
 
   assign fetch_index   = dut.u_fetch.fetch_index;
   assign reserved      = dut.u_fetch.reserved;
@@ -653,7 +660,7 @@ module ptd_jq_formal
   assign push_index    = dut.u_fetch.push_index;
 
   // The two ring instances differ only in name
-`define PTD_JQ_RING_STATE(RING, UNIT) \
+  `define PTD_JQ_RING_STATE(RING, UNIT) \
   assign entry_index[RING]    = dut.UNIT.entry_index; \
   assign entry_err[RING]      = dut.UNIT.entry_err; \
   assign entry_head[RING]     = dut.UNIT.entry_head; \
@@ -697,7 +704,7 @@ module ptd_jq_formal
 
   `PTD_JQ_RING_STATE(0, u_dec_ring)
   `PTD_JQ_RING_STATE(1, u_enc_ring)
-`undef PTD_JQ_RING_STATE
+  `undef PTD_JQ_RING_STATE
 
   // ===========================================================================
   // Consumed descriptors by stage
@@ -737,16 +744,16 @@ module ptd_jq_formal
   // Live transfers of a ring that are not dropped read on from CONS, each
   // from where the one before it ends. Dropped ones still hold their room in
   // the prefetch queue until they end.
-  transfer_t                                current;
-  transfer_t                                next_transfer;
-  transfer_t                                newest;
-  logic      [XFER_FILL_W-1:0]              requested;
-  logic      [    COUNT_W-1:0]              pushed;
-  ring_idx_t [      RINGS-1:0]              ahead;
-  ring_idx_t [      RINGS-1:0]              claimed;
-  ring_idx_t [RD_TRANSFERS-1:0]             chain_offset;
-  ring_idx_t [      RINGS-1:0]              size_mask;
-  slot_t     [      RINGS-1:0]              window;
+  transfer_t                    current;
+  transfer_t                    next_transfer;
+  transfer_t                    newest;
+  logic      [ XFER_FILL_W-1:0] requested;
+  logic      [     COUNT_W-1:0] pushed;
+  ring_idx_t [       RINGS-1:0] ahead;
+  ring_idx_t [       RINGS-1:0] claimed;
+  ring_idx_t [RD_TRANSFERS-1:0] chain_offset;
+  ring_idx_t [       RINGS-1:0] size_mask;
+  slot_t     [       RINGS-1:0] window;
 
   always_comb begin
     current       = transfer[xfer_head];
@@ -785,30 +792,37 @@ module ptd_jq_formal
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      a_xfer_fifo : assert (xfer_fill <= XFER_FILL_W'(RD_TRANSFERS) &&
-                            xfer_tail == xfer_head + XFER_SLOT_W'(xfer_fill) &&
-                            transfer_live == (xfer_fill == '0 ? '0 : xfer_fill == 2'd2 ? '1 :
-                                              2'b01 << xfer_head) &&
-                            (!req_pending || xfer_fill != '0));
-      a_xfer_drop : assert (xfer_fill != 2'd2 || current.ring != next_transfer.ring ||
-                            current.drop || !next_transfer.drop);
-      a_xfer_beats : assert (requested == '0 ? xfer_beats == '0 :
-          (XFER_BEATS_W + 1)'(xfer_beats) < (XFER_BEATS_W + 1)'(current.count) * DESC_BEATS);
+      a_xfer_fifo :
+      assert (xfer_fill <= XFER_FILL_W'(RD_TRANSFERS) &&
+              xfer_tail == xfer_head + XFER_SLOT_W'(xfer_fill) &&
+              transfer_live == (xfer_fill == '0 ? '0 : xfer_fill == 2'd2 ? '1 :
+                                2'b01 << xfer_head) &&
+              (!req_pending || xfer_fill != '0));
+      a_xfer_drop :
+      assert (xfer_fill != 2'd2 || current.ring != next_transfer.ring ||
+              current.drop || !next_transfer.drop);
+      a_xfer_beats :
+      assert (requested == '0 ? xfer_beats == '0 :
+          32'(xfer_beats) < (XFER_BEATS_W + 1)'(current.count) * DESC_BEATS);
 
-      a_read_model : assert (rd_open == (requested == '0 ? '0 : requested == 2'd2 ? '1 :
-                                         2'b01 << rd_head) &&
-                             rd_tail == rd_head + 1'(requested) &&
-                             rd_beat == dma_len_t'(xfer_beats));
-      a_read_order : assert (
+      a_read_model :
+      assert (rd_open == (requested == '0 ? '0 : requested == 2'd2 ? '1 :
+                          2'b01 << rd_head) &&
+              rd_tail == rd_head + 1'(requested) &&
+              rd_beat == dma_len_t'(xfer_beats));
+      a_read_order :
+      assert (
           (!rd_open[rd_head] || (rd_ring[rd_head] == current.ring &&
                                  rd_first[rd_head] == slot_t'(current.first) &&
-                                 rd_beats[rd_head] == dma_len_t'(current.count) * DESC_BEATS)) &&
+                                 32'(rd_beats[rd_head]) ==
+                                 dma_len_t'(current.count) * DESC_BEATS)) &&
           (!rd_open[!rd_head] || (rd_ring[!rd_head] == next_transfer.ring &&
                                   rd_first[!rd_head] == slot_t'(next_transfer.first) &&
-                                  rd_beats[!rd_head] ==
+                                  32'(rd_beats[!rd_head]) ==
                                   dma_len_t'(next_transfer.count) * DESC_BEATS)));
       if (req_pending) begin
-        a_read_request : assert (
+        a_read_request :
+        assert (
             desc_rd.req_addr == regs.ring_base[newest.ring] +
                                 ADDR_W'({newest.first, DESC_ALIGN_W'(0)}) &&
             desc_rd.req_len == DMA_LEN_W'({newest.count, DESC_ALIGN_W'(0)}) &&
@@ -820,15 +834,17 @@ module ptd_jq_formal
   for (genvar slot = 0; slot < RD_TRANSFERS; slot++) begin : g_transfer
     always_ff @(posedge clk) begin
       if (rst_n && transfer_live[slot]) begin
-        a_xfer_range : assert (
+        a_xfer_range :
+        assert (
             transfer[slot].count != '0 && transfer[slot].count <= COUNT_W'(BURST_DESCS) &&
             (transfer[slot].first & ~size_mask[transfer[slot].ring]) == '0 &&
             (RING_IDX_W + 1)'(transfer[slot].first) + (RING_IDX_W + 1)'(transfer[slot].count) <=
             (RING_IDX_W + 1)'(size_mask[transfer[slot].ring]) + 1'b1);
         if (!transfer[slot].drop) begin
-          a_xfer_chain : assert (((transfer[slot].first - regs.ring_cons[transfer[slot].ring]) &
-                                  size_mask[transfer[slot].ring]) ==
-                                 (chain_offset[slot] & size_mask[transfer[slot].ring]));
+          a_xfer_chain :
+          assert (((transfer[slot].first - regs.ring_cons[transfer[slot].ring]) &
+                   size_mask[transfer[slot].ring]) ==
+                  (chain_offset[slot] & size_mask[transfer[slot].ring]));
         end
       end
     end
@@ -838,30 +854,42 @@ module ptd_jq_formal
   // Rings, queues and checkers
   // ===========================================================================
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_invariant
-    open_t      oldest;
-    open_t      staged;
-    logic [1:0] check_sort;
+    open_t       oldest;
+    open_t       staged;
+    logic  [1:0] check_sort;
+    logic        done_checked;
+    logic        done_failed;
 
-    assign oldest     = line[ring][0];
-    assign staged     = line[ring][stage_line[ring]];
+    assign oldest = line[ring][0];
+    assign staged = line[ring][stage_line[ring]];
     assign check_sort = check_job[ring].tag[TAG_W-1-:2];
+
+    // checker result of a fetched and of a failed descriptor
+    assign done_checked = check_job[ring] == checked_job(ring[0], check_sort, oldest);
+    assign done_failed = oldest.failed && check_job[ring] == failed_job(
+        ring[0], oldest, check_job[ring].err_field[5:4]
+    );
 
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        a_fetch_ahead : assert ((fetch_index[ring] & ~size_mask[ring]) == '0 &&
-                                ((fetch_index[ring] - regs.ring_cons[ring]) & size_mask[ring]) ==
-                                (ahead[ring] & size_mask[ring]) &&
-                                ahead[ring] <= ring_idx_t'(window[ring]));
-        a_reserved : assert (reserved[ring] <= ROOM_W'(QUEUE_DEPTH) &&
-                             ring_idx_t'(reserved[ring]) ==
-                             ring_idx_t'(entry_fill[ring]) + claimed[ring]);
+        a_fetch_ahead :
+        assert ((fetch_index[ring] & ~size_mask[ring]) == '0 &&
+                ((fetch_index[ring] - regs.ring_cons[ring]) & size_mask[ring]) ==
+                (ahead[ring] & size_mask[ring]) &&
+                ahead[ring] <= ring_idx_t'(window[ring]));
+        a_reserved :
+        assert (reserved[ring] <= ROOM_W'(QUEUE_DEPTH) &&
+                ring_idx_t'(reserved[ring]) ==
+                ring_idx_t'(entry_fill[ring]) + claimed[ring]);
         if (reset_seen[ring]) begin
           a_reset_seen : assert (regs.ring_cons[ring] == '0 && fetch_index[ring] == '0);
         end
 
-        a_queue_fill : assert (entry_fill[ring] <= ENTRY_FILL_W'(QUEUE_DEPTH) &&
-                               entry_tail[ring] == entry_head[ring] + ENTRY_W'(entry_fill[ring]));
-        a_reader : assert (
+        a_queue_fill :
+        assert (entry_fill[ring] <= ENTRY_FILL_W'(QUEUE_DEPTH) &&
+                entry_tail[ring] == entry_head[ring] + ENTRY_W'(entry_fill[ring]));
+        a_reader :
+        assert (
             (!reading[ring] || entry_fill[ring] != '0) &&
             (!reading[ring] || !entry_err[ring][entry_head[ring]] || read_beat[ring] == '0) &&
             (!capture_last[ring] || (capture[ring] && !reading[ring])) &&
@@ -872,11 +900,13 @@ module ptd_jq_formal
              (assembly_index[ring] == entry_index[ring][entry_head[ring]] && !assembly_err[ring])));
         a_row_read : assert (!capture[ring] || capture_beat[ring] == '0 || row_data[ring] == '0);
 
-        a_check_count : assert (checking[ring] == HELD_W'(in_check[ring]) &&
-                                issue_pick[ring] == '0 && retire_pick[ring] == '0);
-        a_held : assert (held[ring] == HELD_W'(open_count[ring]) + HELD_W'(consume[ring]) &&
-                         held[ring] == HELD_W'(entry_fill[ring]) + HELD_W'(in_stage[ring]) +
-                         checking[ring]);
+        a_check_count :
+        assert (checking[ring] == HELD_W'(in_check[ring]) &&
+                issue_pick[ring] == '0 && retire_pick[ring] == '0);
+        a_held :
+        assert (held[ring] == HELD_W'(open_count[ring]) + HELD_W'(consume[ring]) &&
+                held[ring] == HELD_W'(entry_fill[ring]) + HELD_W'(in_stage[ring]) +
+                checking[ring]);
       end
     end
 
@@ -888,16 +918,17 @@ module ptd_jq_formal
 
     // prefetch queue entries
     for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
-      logic [ENTRY_W-1:0] slot;
-      open_t              owner;
+      logic  [ENTRY_W-1:0] slot;
+      open_t               owner;
 
       assign slot  = entry_head[ring] + ENTRY_W'(entry);
       assign owner = line[ring][stage_line[ring]+OPEN_W'(in_stage[ring])+OPEN_W'(entry)];
 
       always_ff @(posedge clk) begin
         if (rst_n && ENTRY_FILL_W'(entry) < entry_fill[ring]) begin
-          a_queue_index : assert (entry_index[ring][slot] == ring_idx_t'(owner.index) &&
-                                  (!entry_err[ring][slot] || owner.failed));
+          a_queue_index :
+          assert (entry_index[ring][slot] == ring_idx_t'(owner.index) &&
+                  (!entry_err[ring][slot] || owner.failed));
           if (!entry_err[ring][slot]) begin
             a_queue_row : assert (beat_right(ring[0], queue_row[ring][slot*DESC_BEATS], owner));
           end
@@ -910,11 +941,16 @@ module ptd_jq_formal
       if (rst_n && requested != '0 && current.ring == ring_e'(ring) && !current.drop) begin
         a_push_room : assert (entry_fill[ring] < ENTRY_FILL_W'(QUEUE_DEPTH));
         if (xfer_beats[BEAT_W-1:0] != '0) begin
-          a_push_row : assert (beat_right(ring[0], queue_row[ring][entry_tail[ring]*DESC_BEATS], '{
-              index: slot_t'(push_index),
-              flip: generation[ring][slot_t'(push_index)],
-              failed: 1'b0
-          }));
+          a_push_row :
+          assert (beat_right(
+              ring[0],
+              queue_row[ring][entry_tail[ring]*DESC_BEATS],
+              '{
+                  index: slot_t'(push_index),
+                  flip: generation[ring][slot_t'(push_index)],
+                  failed: 1'b0
+              }
+          ));
         end
       end
 
@@ -924,7 +960,8 @@ module ptd_jq_formal
       end
       if (rst_n && ((capture[ring] && (capture_beat[ring] != '0 || capture_last[ring])) ||
                     assembly_valid[ring])) begin
-        a_assembly_index : assert (
+        a_assembly_index :
+        assert (
             assembly_index[ring] == ring_idx_t'(staged.index) &&
             (!assembly_err[ring] || staged.failed));
         if (!assembly_err[ring] && (capture_beat[ring] != '0 || assembly_valid[ring])) begin
@@ -934,31 +971,31 @@ module ptd_jq_formal
 
       // checker
       if (rst_n && in_check[ring]) begin
-        a_check_index : assert (check_job[ring].ring_index == ring_idx_t'(oldest.index) &&
-                                (check_job[ring].status != ST_FETCH_ERR || oldest.failed));
+        a_check_index :
+        assert (check_job[ring].ring_index == ring_idx_t'(oldest.index) &&
+                (check_job[ring].status != ST_FETCH_ERR || oldest.failed));
       end
       if (rst_n && (check_state[ring] == CHECK_TEST || check_state[ring] == CHECK_QPP)) begin
         a_check_products : assert (products_right[ring]);
-        a_check_job : assert (fields_right[ring] && check_job[ring] ==
-                              fetched_job(ring[0], check_sort, oldest));
+        a_check_job :
+        assert (fields_right[ring] && check_job[ring] == fetched_job(ring[0], check_sort, oldest));
       end
       if (rst_n && check_state[ring] == CHECK_QPP) begin
         a_check_fails : assert (fails_right[ring]);
       end
       if (rst_n && check_state[ring] == CHECK_DONE) begin
-        a_check_done : assert (
-            check_job[ring] == checked_job(ring[0], check_sort, oldest) ||
-            (oldest.failed &&
-             check_job[ring] == failed_job(ring[0], oldest, check_job[ring].err_field[5:4])));
+        a_check_done : assert (done_checked || done_failed);
       end
 
       // QPP stub
       if (rst_n) begin
-        a_qpp_stub : assert (!qpp_busy[ring] ||
-                             (check_state[ring] == CHECK_QPP && qpp_wanted[ring]));
+        a_qpp_stub :
+        assert (!qpp_busy[ring] || (check_state[ring] == CHECK_QPP && qpp_wanted[ring]));
         if (check_state[ring] == CHECK_QPP && qpp_wanted[ring]) begin
-          a_qpp_result : assert (qpp_result[ring] == (check_job[ring].k == K_W'(40) &&
-                                 check_job[ring].f1 == K_W'(3) && check_job[ring].f2 == K_W'(10)));
+          a_qpp_result :
+          assert (qpp_result[ring] ==
+                  (check_job[ring].k == K_W'(40) && check_job[ring].f1 == K_W'(3) &&
+                   check_job[ring].f2 == K_W'(10)));
         end
       end
     end

@@ -1,0 +1,20 @@
+// =============================================================================
+// ptd_formal_lint.vlt : Verilator lint waivers of the proof harnesses
+// =============================================================================
+`verilator_config
+
+// Harness registers start from their declared values, because a proof has
+// no reset of its own before the one the harness drives
+lint_off -rule PROCASSINIT -file "*formal/*"
+
+// Harnesses leave unread the outputs and fields that their proofs do not
+// speak of
+lint_off -rule UNUSEDSIGNAL -file "*formal/*"
+
+// These signals are read only by the bound checkers, which the proofs leave out
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptd_job_queue.sv"
+
+// The stub stands in for ptd_jq_qpp under its name, and the proof script
+// turns its undriven free_stop into a free input
+lint_off -rule DECLFILENAME -file "*formal/ptd_jq_qpp_stub.sv"
+lint_off -rule UNDRIVEN -file "*formal/ptd_jq_qpp_stub.sv"
