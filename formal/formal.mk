@@ -22,7 +22,8 @@ FORMAL_RUNS := $(addprefix ptd_jq.,$(FORMAL_JQ_LONG)) \
 # =============================================================================
 # Lint
 # =============================================================================
-# Each harness with the sources of its proof, at its default parameters
+# Each harness and proof unit with the sources of its proof, at its default
+# parameters
 FORMAL_AGU_SRC := rtl/ptd_pkg.sv rtl/ptd_job_if.sv rtl/ptd_dma_rd_if.sv rtl/ptd_half_if.sv \
                   rtl/ptd_addr_if.sv rtl/ptd_dma_rd_idle.sv rtl/ptd_agu_prep.sv rtl/ptd_agu.sv \
                   $(FORMAL_DIR)/ptd_agu_formal.sv
@@ -33,6 +34,8 @@ FORMAL_JQ_SRC  := rtl/ptd_pkg.sv rtl/ptd_csr_if.sv rtl/ptd_dma_rd_if.sv rtl/ptd_
                   $(FORMAL_DIR)/ptd_jq_formal.sv
 FORMAL_CPL_SRC := rtl/ptd_pkg.sv rtl/ptd_dma_wr_if.sv rtl/ptd_ram_1r1w.sv rtl/ptd_jq_complete.sv \
                   $(FORMAL_DIR)/ptd_formal_calm.sv $(FORMAL_DIR)/ptd_jq_cpl_formal.sv
+FORMAL_LLR_SRC := rtl/ptd_pkg.sv rtl/ptd_siso_pkg.sv rtl/ptd_siso_llr.sv rtl/ptd_siso_scale.sv \
+                  $(FORMAL_DIR)/ptd_formal_llr_scale.sv
 
 FORMAL_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/ptd_lint.vlt $(FORMAL_DIR)/ptd_formal_lint.vlt
 
@@ -44,6 +47,8 @@ lint-formal:
 	$(SLANG) -q --top ptd_jq_formal $(FORMAL_JQ_SRC)
 	$(FORMAL_LINT) --top-module ptd_jq_cpl_formal $(FORMAL_CPL_SRC)
 	$(SLANG) -q --top ptd_jq_cpl_formal $(FORMAL_CPL_SRC)
+	$(FORMAL_LINT) --top-module ptd_formal_llr_scale $(FORMAL_LLR_SRC)
+	$(SLANG) -q --top ptd_formal_llr_scale $(FORMAL_LLR_SRC)
 
 # =============================================================================
 # Proofs

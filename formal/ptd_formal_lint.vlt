@@ -14,6 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*formal/*"
 // These signals are read only by the bound checkers, which the proofs leave out
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ptd_job_queue.sv"
 
+// The engine package also serves the units that a proof leaves out
+lint_off -rule UNUSEDPARAM -file "*rtl/ptd_siso_pkg.sv"
+
 // The stub stands in for ptd_jq_qpp under its name, and the proof script
 // turns its undriven free_stop into a free input
 lint_off -rule DECLFILENAME -file "*formal/ptd_jq_qpp_stub.sv"

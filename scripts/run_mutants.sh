@@ -6,8 +6,9 @@
 # A mutant is killed when its test fails in simulation (a check, an assertion
 # or the cycle watchdog) and the same test passes on an unchanged copy. A row
 # whose test is eqy is closed by an equivalence proof of its module against
-# the unchanged one. A build error, a wall-clock time-out or an undecided
-# proof closes nothing.
+# the unchanged one, and a row whose test is "sby UNIT" by a sequential
+# equivalence proof of UNIT. A build error, a wall-clock time-out or an
+# undecided proof closes nothing.
 set -uo pipefail
 build=$(realpath -m "$1")
 parallel=$2
@@ -138,7 +139,10 @@ run_one() {
   local copy=$build/$id start result text
   make_copy "$copy"
   cp --remove-destination "$file" "$copy/$file"
-  [ "$test" = eqy ] || take_build "$copy" "$(bench_of "$test")"
+  case $test in
+    eqy | sby\ *) ;;
+    *) take_build "$copy" "$(bench_of "$test")" ;;
+  esac
   local built=$?
   start=$(date +%s)
 
@@ -148,6 +152,9 @@ run_one() {
   elif [ "$test" = eqy ]; then
     mutate "$copy" "$file" "$line" "$text" "$old" "$new"
     result=$(prove_one "$copy" "$file")
+  elif [[ "$test" == sby\ * ]]; then
+    mutate "$copy" "$file" "$line" "$text" "$old" "$new"
+    result=$(prove_unit "$copy" "${test#sby }")
   elif [ "$built" -ne 0 ]; then
     result=TIMEOUT
   else
@@ -209,6 +216,55 @@ EOF
   fi
 }
 
+# Sequential equivalence of a unit, unchanged against mutated, by a miter of
+# the two flattened copies. A unit not in rtl/ is read from formal/. Equal
+# cells of the copies are merged, both copies start with every register at
+# zero, reset is asserted in the first cycle and the inputs are free after
+# that. abc pdr finds the invariants, so a stall of any length is covered.
+prove_unit() {
+  local copy=$1 top=$2 gold="" gate="" source
+  for source in $(grep -v '^#' rtl/ptd_default.f) formal/$top.sv; do
+    [ -f "$source" ] || continue
+    gold="$gold $PWD/$source"
+    gate="$gate $copy/$source"
+  done
+  cat > "$copy/mutant.sby" << EOF
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top $top $gold
+hierarchy -top $top
+proc
+flatten
+rename $top gold
+design -stash gold
+read_slang --top $top $gate
+hierarchy -top $top
+proc
+flatten
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+opt -full
+setundef -zero -init
+fminit -posedge in_clk -seq in_rst_n 1'b0,1'bz
+prep -top miter
+EOF
+  if TMPDIR=/tmp timeout "$timeout_s" sby -f -d "$copy/sby" "$copy/mutant.sby" \
+    > "$copy/run.log" 2>&1 && [ -f "$copy/sby/PASS" ]; then
+    echo EQUIVALENT
+  else
+    echo UNPROVEN
+  fi
+}
+
 # One job of the pool: the first test of a bench, another baseline or a row
 run_job() {
   case $1 in
@@ -218,7 +274,7 @@ run_job() {
   esac
 }
 export -f make_copy take_build run_test test_key bench_of run_first run_base run_one mutate \
-  prove_one run_job
+  prove_one prove_unit run_job
 export build timeout_s copy_jobs verilator
 
 # =============================================================================
@@ -231,7 +287,7 @@ selected() {
   [ $# -eq 1 ] || printf '%s\n' "${@:2}" | grep -qx "$1"
 }
 tests=$(echo "$rows" | while IFS=$'\t' read -r id file line old new kind test note; do
-  selected "$id" "$@" && [ "$test" != eqy ] && echo "$test"
+  selected "$id" "$@" && [ "$test" != eqy ] && [[ "$test" != sby\ * ]] && echo "$test"
 done | sort -u)
 {
   declare -A first_test=()
