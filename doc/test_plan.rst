@@ -443,6 +443,12 @@ task passes only when SymbiYosys reports PASS. A failed property, an engine
 that stops undecided and a run past its 20-minute limit each fail the target.
 Every task prints its result, mode, depth and wall time.
 
+The registers of a harness get their start value in the declaration,
+because a proof starts from that state and has no reset before the one the
+harness drives. ``make lint`` reads every harness at its default parameters
+with Verilator ``-Wall`` and slang (``make lint-formal``), with the waivers
+of ``formal/ptd_formal_lint.vlt``.
+
 6.1 QPP generator
 -----------------
 
@@ -665,21 +671,21 @@ wiring end to end in simulation. The interrupt unit is checked by
 6.3 Results
 -----------
 
-The job-queue tasks of the last ``make -j2 formal`` run are listed below. The
-whole target, with the 14 QPP tasks (all PASS, depth 49 to 78, 27 to 74 s
-each), took 384 s of wall time on a shared machine with a load of about 11.
-Each engine run is single-threaded. In ``make ci`` on the same tree the
-fetch tasks took 17 s (``fetch2``) and 28 s (``fetch4``).
+The job-queue tasks of the last ``make -j2 formal`` run, on the harnesses
+in their current form, are listed below. The whole target, with the 14 QPP
+tasks (all PASS, depth 49 to 78, 33 to 138 s each), took about 690 s of wall
+time on a shared machine with a load of 11 to 13. Each engine run is
+single-threaded.
 
 =================  ============  ==========  ===========  ========  ========
 Task               Harness       Ring        Engine       Depth     Time (s)
 =================  ============  ==========  ===========  ========  ========
-``fetch2``         fetch         2           smtbmc       any (3)   26
-``fetch4``         fetch         2 and 4     smtbmc       any (3)   32
-``fetch_live2``    fetch         2           bmc3         60        70
-``cpl2``           completion    2           pdr          any       34
-``cpl4``           completion    4           bmc3         25        32
-``cpl_live2``      completion    2           pdr          any       41
+``fetch2``         fetch         2           smtbmc       any (3)   32
+``fetch4``         fetch         2 and 4     smtbmc       any (3)   52
+``fetch_live2``    fetch         2           bmc3         60        81
+``cpl2``           completion    2           pdr          any       59
+``cpl4``           completion    4           bmc3         25        57
+``cpl_live2``      completion    2           pdr          any       135
 =================  ============  ==========  ===========  ========  ========
 
 The fetch tasks hold at every depth. SymbiYosys checks the first three cycles
@@ -705,6 +711,60 @@ of four, abc pdr proved every property but ``a_record_order`` and
 short (planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
 completion), so they are not vacuous. These planted bounds were run by
 hand and are not repeated by a make target.
+
+6.4 Equivalent planted bugs
+---------------------------
+
+A planted bug of ``dv/mutants/mutants.tsv`` that survives its tests and
+looks unobservable is proven equivalent, or it stays in the known issues of
+the README. ``scripts/run_mutants.sh`` proves a row whose test is ``eqy``
+with eqy on the module of the row, with registers matched by name. A row
+whose test is ``sby UNIT`` is proven on a unit that holds the bug. The
+unchanged and the mutated copy of the unit are flattened into one miter, and
+equal cells of the two copies are merged. Every register starts at zero,
+reset is asserted in the first cycle and every input is free after it. abc
+pdr must show the outputs equal in every cycle, so a stall of any length is
+covered. A unit that is not in ``rtl/`` is read from ``formal/``.
+
+The planted bugs judged unobservable are listed below.
+
+==================  =====================================  ========================  ================
+Unit                Planted bug                            Proof unit                Result
+==================  =====================================  ========================  ================
+``ptd_siso_llr``    valid term of ``sum_last`` dropped     ``ptd_formal_llr_scale``  equivalent (M51)
+``ptd_siso_array``  engine-busy term of the ready dropped  ``ptd_siso_array_flat``   not proven
+``ptd_siso_array``  enable term of ``done_seen`` dropped   ``ptd_siso_array_flat``   not run
+==================  =====================================  ========================  ================
+
+``formal/ptd_formal_llr_scale.sv`` holds the LLR and the scaling stage of an
+engine, wired as in ``ptd_siso_engine``, where the LLR outputs feed only the
+scaling stage. The last flag runs beside valid through both stages, and the
+scaling stage gates its output flag with valid, so a flag set while valid is
+low is never seen. Three variants were run by hand to show that the proof
+can fail: the same bug together with the valid term of the scaling stage
+dropped, a last flag cleared in the second LLR stage, and an Le one higher.
+Each fails, the first two at step 7. The valid term of the scaling stage
+dropped alone is equivalent as well, because the LLR stage already gates the
+flag. These runs are not repeated by a make target.
+
+The unit proof was run by hand on the flat-port array of the layout flow
+(``syn/ptd_siso_array_flat.sv``) for the engine-busy term. After merging,
+the miter still held about 9,700 register cells and 16 memories, most of
+them in the eight engines, and its conversion for abc pdr stopped after 13
+minutes without a result under the 10 GB memory limit it was given. The
+enable term of ``done_seen`` was not run on its own for that reason.
+
+By reading of the RTL, the engine-busy term of the control ready can be
+observed with a free environment. A job switch while the array runs can clear the active flag of a
+started engine, and the array can then reach FLUSH with that engine still
+busy. The controller never switches a running array (``a_switch_idle`` in
+``ptd_siso_array_chk``), but that is checked in simulation only. The enable
+term of ``done_seen`` matters only in a cycle with the enable low, and then
+either a beat is missing or the write buffer is full, so the array cannot
+leave RUN in that cycle. That argument needs ``done`` of an engine to hold
+while its enable is low. A proof of either bug needs the engines replaced by
+a model of ``busy`` and ``done`` and the controller by an assumption, and
+both would need proofs of their own.
 
 7. Performance runs
 ===================
