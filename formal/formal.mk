@@ -12,12 +12,14 @@ FORMAL_AGU_TASKS := k64_m1 k56_m1 k48_m1 k40_m1 k64_m2 k56_m2 k48_m2 \
                     k40_m2 k64_m4 k56_m4 k48_m4 k40_m4 k64_m8 k48_m8
 FORMAL_JQ_LONG   := fetch_live2 cpl2 cpl4 cpl_live2
 FORMAL_JQ_SHORT  := fetch4 fetch2
+FORMAL_ARRAY_TASKS := stall
 
 # The longest runs come first, so a parallel make ends sooner. The fetch
 # proofs take about a minute and go last.
 FORMAL_RUNS := $(addprefix ptd_jq.,$(FORMAL_JQ_LONG)) \
                $(addprefix ptd_agu.,$(FORMAL_AGU_TASKS)) \
-               $(addprefix ptd_jq.,$(FORMAL_JQ_SHORT))
+               $(addprefix ptd_jq.,$(FORMAL_JQ_SHORT)) \
+               $(addprefix ptd_siso_array.,$(FORMAL_ARRAY_TASKS))
 
 # =============================================================================
 # Lint
@@ -36,6 +38,12 @@ FORMAL_CPL_SRC := rtl/ptd_pkg.sv rtl/ptd_dma_wr_if.sv rtl/ptd_ram_1r1w.sv rtl/pt
                   $(FORMAL_DIR)/ptd_formal_calm.sv $(FORMAL_DIR)/ptd_jq_cpl_formal.sv
 FORMAL_LLR_SRC := rtl/ptd_pkg.sv rtl/ptd_siso_pkg.sv rtl/ptd_siso_llr.sv rtl/ptd_siso_scale.sv \
                   $(FORMAL_DIR)/ptd_formal_llr_scale.sv
+FORMAL_ARRAY_SRC := rtl/ptd_pkg.sv rtl/ptd_array_pkg.sv rtl/ptd_siso_pkg.sv rtl/ptd_half_if.sv \
+                    rtl/ptd_siso_ctl_if.sv rtl/ptd_llr_rd_if.sv rtl/ptd_ext_rd_if.sv \
+                    rtl/ptd_ext_wr_if.sv rtl/ptd_ram_1r1w.sv rtl/ptd_array_fetch.sv \
+                    rtl/ptd_array_pool.sv rtl/ptd_array_rowbuf.sv rtl/ptd_array_tail.sv \
+                    rtl/ptd_siso_array.sv $(FORMAL_DIR)/ptd_siso_engine_stub.sv \
+                    $(FORMAL_DIR)/ptd_formal_calm.sv $(FORMAL_DIR)/ptd_siso_array_formal.sv
 
 FORMAL_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/ptd_lint.vlt $(FORMAL_DIR)/ptd_formal_lint.vlt
 
@@ -49,6 +57,8 @@ lint-formal:
 	$(SLANG) -q --top ptd_jq_cpl_formal $(FORMAL_CPL_SRC)
 	$(FORMAL_LINT) --top-module ptd_formal_llr_scale $(FORMAL_LLR_SRC)
 	$(SLANG) -q --top ptd_formal_llr_scale $(FORMAL_LLR_SRC)
+	$(FORMAL_LINT) --top-module ptd_siso_array_formal $(FORMAL_ARRAY_SRC)
+	$(SLANG) -q --top ptd_siso_array_formal $(FORMAL_ARRAY_SRC)
 
 # =============================================================================
 # Proofs

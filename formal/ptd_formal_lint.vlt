@@ -13,6 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*formal/*"
 
 // These signals are read only by the bound checkers, which the proofs leave out
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ptd_job_queue.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ptd_siso_array.sv"
 
 // The engine package also serves the units that a proof leaves out
 lint_off -rule UNUSEDPARAM -file "*rtl/ptd_siso_pkg.sv"
@@ -21,3 +22,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ptd_siso_pkg.sv"
 // turns its undriven free_stop into a free input
 lint_off -rule DECLFILENAME -file "*formal/ptd_jq_qpp_stub.sv"
 lint_off -rule UNDRIVEN -file "*formal/ptd_jq_qpp_stub.sv"
+
+// The engine stub stands in for ptd_siso_engine in the same way, and its
+// undriven outputs are free inputs of the proof
+lint_off -rule DECLFILENAME -file "*formal/ptd_siso_engine_stub.sv"
+lint_off -rule UNDRIVEN -file "*formal/ptd_siso_engine_stub.sv"
