@@ -668,14 +668,34 @@ and the interrupt unit outside the proofs. ``ptd_jq_retire_chk`` covers the
 wiring end to end in simulation. The interrupt unit is checked by
 ``tb_jq`` and by the interrupt reference of the top-level testbench.
 
-6.3 Results
+6.3 SISO array
+--------------
+
+``ptd_siso_array_formal`` runs ``ptd_siso_array`` with its eight engines
+replaced by ``formal/ptd_siso_engine_stub.sv``. The stub keeps the busy rule
+of the engine, holds ``done`` in a register that changes only in a cycle
+with the enable high, as the last flag of the scaling stage does, and leaves
+every other output free. The controller and both stores are free, except
+that a job switch comes only while the array is idle and never with a
+half-iteration start (``a_switch_idle`` of ``ptd_siso_array_chk``). The
+proof shows that a cycle of the RUN state with the enable low never ends the
+run (``a_stall_stays``). An engine's ``done`` holds until the enable returns,
+so ``done_seen`` would reach the same end of the run without its enable
+term. The task ``stall`` closes by k-induction at depth 8 with five
+invariants on the enable copies, the buffer counts and the beat count. The
+covers ``c_stall_done`` and ``c_flush`` are reached at steps 6 and 7, and an
+enable that ignores whether a beat is needed makes the task fail at step 5.
+These two runs were made by hand.
+
+6.4 Results
 -----------
 
 The job-queue tasks of the last ``make -j2 formal`` run, on the harnesses
 in their current form, are listed below. The whole target, with the 14 QPP
 tasks (all PASS, depth 49 to 78, 33 to 138 s each), took about 690 s of wall
 time on a shared machine with a load of 11 to 13. Each engine run is
-single-threaded.
+single-threaded. The array task ``stall``, added after that run, took 12 s on
+its own.
 
 =================  ============  ==========  ===========  ========  ========
 Task               Harness       Ring        Engine       Depth     Time (s)
@@ -712,7 +732,7 @@ short (planted bounds of 12 + 2 (n - 1) for fetch and 5 + 1 (n - 1) for
 completion), so they are not vacuous. These planted bounds were run by
 hand and are not repeated by a make target.
 
-6.4 Equivalent planted bugs
+6.5 Equivalent planted bugs
 ---------------------------
 
 A planted bug of ``dv/mutants/mutants.tsv`` that survives its tests and
@@ -728,13 +748,13 @@ covered. A unit that is not in ``rtl/`` is read from ``formal/``.
 
 The planted bugs judged unobservable are listed below.
 
-==================  =====================================  ========================  ================
-Unit                Planted bug                            Proof unit                Result
-==================  =====================================  ========================  ================
-``ptd_siso_llr``    valid term of ``sum_last`` dropped     ``ptd_formal_llr_scale``  equivalent (M51)
-``ptd_siso_array``  engine-busy term of the ready dropped  ``ptd_siso_array_flat``   not proven
-``ptd_siso_array``  enable term of ``done_seen`` dropped   ``ptd_siso_array_flat``   not run
-==================  =====================================  ========================  ================
+==================  =====================================  =========================  ================
+Unit                Planted bug                            Proof unit                 Result
+==================  =====================================  =========================  ================
+``ptd_siso_llr``    valid term of ``sum_last`` dropped     ``ptd_formal_llr_scale``   equivalent (M51)
+``ptd_siso_array``  engine-busy term of the ready dropped  ``ptd_siso_array_flat``    not proven
+``ptd_siso_array``  enable term of ``done_seen`` dropped   ``ptd_siso_array_formal``  not proven
+==================  =====================================  =========================  ================
 
 ``formal/ptd_formal_llr_scale.sv`` holds the LLR and the scaling stage of an
 engine, wired as in ``ptd_siso_engine``, where the LLR outputs feed only the
@@ -752,7 +772,7 @@ The unit proof was run by hand on the flat-port array of the layout flow
 the miter still held about 9,700 register cells and 16 memories, most of
 them in the eight engines, and its conversion for abc pdr stopped after 13
 minutes without a result under the 10 GB memory limit it was given. The
-enable term of ``done_seen`` was not run on its own for that reason.
+enable term of ``done_seen`` was not run on the whole array for that reason.
 
 By reading of the RTL, the engine-busy term of the control ready can be
 observed with a free environment. A job switch while the array runs can clear the active flag of a
@@ -761,10 +781,16 @@ busy. The controller never switches a running array (``a_switch_idle`` in
 ``ptd_siso_array_chk``), but that is checked in simulation only. The enable
 term of ``done_seen`` matters only in a cycle with the enable low, and then
 either a beat is missing or the write buffer is full, so the array cannot
-leave RUN in that cycle. That argument needs ``done`` of an engine to hold
-while its enable is low. A proof of either bug needs the engines replaced by
-a model of ``busy`` and ``done`` and the controller by an assumption, and
-both would need proofs of their own.
+leave RUN in that cycle. Section 6.3 proves that step for the array with
+stub engines, and the step from there to the bug (``done_seen`` feeds only
+the end of the run) is by reading. The bug stays out of the table because
+the proof rests on the controller assumption, which is checked in simulation
+only, and because the mutant runner cannot repeat it. The same harness does
+not prove the busy term redundant. With ``a_idle_engines``
+(idle or done implies no engine busy) the induction fails, and a stub whose
+``done`` may rise before any start allows a run to end with an engine still
+busy, so a proof needs a stronger engine model that is itself proven on
+``ptd_siso_engine``.
 
 7. Performance runs
 ===================

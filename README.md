@@ -53,7 +53,7 @@ above the half hour that CI aims at. 181 of the 182 top-level runs pass and
 | `make test` | Unit tests and top-level tests in parallel, including frames 0 to 23 of the sampled frames. A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
 | `make coverage` | The line, branch and cover-point report of the coverage runs against `doc/test_plan.rst`. It fails on missing run data, an unparsed line, a point not hit or a figure under 90 %. |
-| `make formal` | SymbiYosys proofs of the QPP generator and of the job queue (`doc/test_plan.rst`, section 6). Anything but PASS fails. |
+| `make formal` | SymbiYosys proofs of the QPP generator, of the job queue and of the end of a SISO array run (`doc/test_plan.rst`, section 6). Anything but PASS fails. |
 | `make mutants` | Each deliberate test bug of `dv/mutants/mutants.tsv` on a copy, against its own test, or an equivalence proof where the row says so (eqy on the module, or SymbiYosys on the unit that holds it). Builds are reused through ccache where it is installed. |
 
 The targets below run outside `make ci`.
@@ -146,7 +146,8 @@ The results below were measured by the make target named in each row.
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 31 invariants) on rings of 2 (32 s) and on rings of 2 and 4 (52 s) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
-| `make formal` run time, 20 tasks two at a time | about 690 s in all, longest task 138 s (`k64_m1`), load 11 to 13 | | `make -j2 formal` |
+| SISO array with stub engines: a cycle with the enable low never ends a run; controller switches jobs only while the array is idle | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 8, 5 invariants), 12 s | proof | `make formal` |
+| `make formal` run time, 20 tasks two at a time, before the array task was added | about 690 s in all, longest task 138 s (`k64_m1`), load 11 to 13 | | `make -j2 formal` |
 | Deliberate test bugs | 42 of 42 closed in one pass (21 control, 21 datapath rows): 41 killed by their own test, M16 equivalent (eqy), none waived, 751 s at 4 jobs with ccache | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Deliberate test bug M51, added after that pass (a control row, 43 rows in all) | equivalent, SymbiYosys proof of `ptd_formal_llr_scale` against its mutated copy, 6 s | proof | `scripts/run_mutants.sh build/mutants 1 M51`, the script of `make mutants` |
 | Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 28,219 (+278.3), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The expander is from tree ea64c15 (unchanged since), the two encoder core pieces from tree d8063b6, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
@@ -301,16 +302,18 @@ ptd_enc_output_flat       FAIL no kept reports
   - Two planted bugs in `ptd_siso_array` survive the unit tests: the
     engine-busy term of the control ready and the enable term of
     `done_seen`. They look unobservable in the design, because the
-    conditions they drop already hold whenever the signal is used, but this
-    is not proven, and they are not in `dv/mutants/mutants.tsv`. The unit
-    proof of the mutant runner, run by hand on the whole array, did not
-    finish (section 6.4 of `doc/test_plan.rst`). A proof needs a contract
-    for the engines (when `busy` and `done` may change) and one for the
-    controller (a job switch only while the array is idle, which
-    `ptd_siso_array_chk` checks in simulation only). A third planted bug,
-    the valid term of `sum_last` in `ptd_siso_llr`, is proven equivalent
-    and is row M51. Row M48 is caught only by a unit run that abandons a
-    half-iteration, which the top level never does.
+    conditions they drop already hold whenever the signal is used, but
+    neither is proven equivalent, and they are not in
+    `dv/mutants/mutants.tsv`. The unit proof of the mutant runner, run by
+    hand on the whole array, did not finish (section 6.5 of
+    `doc/test_plan.rst`). For the enable term, `make formal` proves the key
+    step on the array with stub engines, but only under the assumption that
+    the controller switches jobs while the array is idle, which
+    `ptd_siso_array_chk` checks in simulation only. The busy term needs an
+    engine model that is itself proven on `ptd_siso_engine`. A third
+    planted bug, the valid term of `sum_last` in `ptd_siso_llr`, is proven
+    equivalent and is row M51. Row M48 is caught only by a unit run that
+    abandons a half-iteration, which the top level never does.
 * Apart from the written exceptions, no storage of `ptd_dma` or
   `ptd_encoder` holds more than 4,096 bits in flops (read from the RTL and
   the register list of `make -C syn units`). The largest are the W queue of
