@@ -9,6 +9,7 @@ GL_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 IVERILOG   ?= iverilog
 VVP        ?= vvp
+GL_INLINE_TIMEOUT ?= 300
 
 .PHONY: test-netlist test-gl-top test-gl-reset test-gl-cells test-gl-inline gl-inputs FORCE
 
@@ -52,10 +53,11 @@ $(GL_BUILD)/gl_netlist.v: $(GL_NETLIST) $(GL_BUILD)/netlist_path $(GL_BUILD)/gl_
 	$(PYTHON) -B $(GL_DIR)/gl_inline.py $(GL_BUILD)/gl_cells.v $(GL_NETLIST) $@
 
 # The inlined netlist is proven equal to the original on a set of modules
-# that uses every cell function
+# that uses every cell function. Each module has GL_INLINE_TIMEOUT seconds,
+# after which it fails.
 test-gl-inline: $(GL_BUILD)/gl_netlist.v $(GL_DIR)/gl_inline_check.py
 	mkdir -p $(GL_BUILD)/inline
-	YOSYS=$(YOSYS) $(PYTHON) -B $(GL_DIR)/gl_inline_check.py $(GL_BUILD)/gl_cells.v $(GL_NETLIST) $< \
+	YOSYS=$(YOSYS) GL_INLINE_TIMEOUT=$(GL_INLINE_TIMEOUT) $(PYTHON) -B $(GL_DIR)/gl_inline_check.py $(GL_BUILD)/gl_cells.v $(GL_NETLIST) $< \
 	  $(GL_BUILD)/inline \
 	  "$(wildcard syn/models/*.v)" $(GL_LIBERTY) | tee $(GL_BUILD)/inline/check.log
 	grep -q '^PASS gl_inline' $(GL_BUILD)/inline/check.log

@@ -7,12 +7,14 @@
 Modules are chosen until every cell function of the netlist is covered
 (drive strengths of one function share a model body). Child instances are
 cut to ports on both sides, and the cells take their Liberty functions.
+A proof that runs past GL_INLINE_TIMEOUT seconds fails.
 """
 
 import os
 import re
 import subprocess
 import sys
+import time
 
 CELL = re.compile(r"^  (\w+_ASAP7_75t_R) ")
 CHILD = re.compile(r"^  (\\\S+|\w+) +(\\\S+ |\w+) *\($")
@@ -63,6 +65,7 @@ def main():
         sys.exit("usage: gl_inline_check.py MODELS ORIGINAL INLINED OUTDIR RAM_MODELS LIBERTY...")
     models_path, original_path, inlined_path, outdir, ram_models = sys.argv[1:6]
     liberty = sys.argv[6:]
+    limit = int(os.environ.get("GL_INLINE_TIMEOUT", "300"))
     with open(models_path) as handle:
         bodies = re.findall(r"^module (\w+) (.*?)^endmodule", handle.read(), re.M | re.S)
     function = {name: body for name, body in bodies}
@@ -115,13 +118,23 @@ def main():
         ]
         with open(prefix + ".ys", "w") as handle:
             handle.write("\n".join(script) + "\n")
+        start = time.monotonic()
         with open(prefix + ".log", "w") as log:
-            result = subprocess.run([os.environ.get("YOSYS", "yosys"), "-s", prefix + ".ys"], stdout=log, stderr=log)
+            try:
+                result = subprocess.run(
+                    [os.environ.get("YOSYS", "yosys"), "-s", prefix + ".ys"],
+                    stdout=log, stderr=log, timeout=limit)
+                timed_out = False
+            except subprocess.TimeoutExpired:
+                timed_out = True
+        seconds = time.monotonic() - start
         with open(prefix + ".log") as log:
             proven = "Equivalence successfully proven!" in log.read()
-        verdict = "PASS" if result.returncode == 0 and proven else "FAIL"
-        failures += verdict == "FAIL"
-        print(f"{verdict} gl_inline module {name} ({cells[name]} cells, {len(types[name])} functions)", flush=True)
+        passed = not timed_out and result.returncode == 0 and proven
+        failures += not passed
+        note = f"time-out after {limit} s" if timed_out else f"{seconds:.1f} s"
+        print(f"{'PASS' if passed else 'FAIL'} gl_inline module {name} "
+              f"({cells[name]} cells, {len(types[name])} functions, {note})", flush=True)
 
     if failures:
         print(f"FAIL gl_inline: {failures} of {len(chosen)} modules")
