@@ -7,7 +7,8 @@
 Modules are chosen until every cell function of the netlist is covered
 (drive strengths of one function share a model body). Child instances are
 cut to ports on both sides, and the cells take their Liberty functions.
-A proof that runs past GL_INLINE_TIMEOUT seconds fails.
+Every net that both sides name is cut as well, so each cell is proven on
+its own inputs. A proof that runs past GL_INLINE_TIMEOUT seconds fails.
 """
 
 import os
@@ -107,11 +108,21 @@ def main():
             f"read_verilog -lib {ram_models}",
             f"read_verilog {prefix}_stubs.v {prefix}_gold.v {prefix}_gate.v",
             "hierarchy -check",
-            "proc",
+            # Folding would merge inverter pairs of the inlined side only
+            "proc -noopt",
+            # The proof of a plain flop ignores its clock pin, so the clock becomes logic
+            "clk2fflogic",
+            # Cell pin wires lose their names, so that the netlist nets are matched
+            "setattr -set gl_pin 1 *_ASAP7_75t_R/x:*",
             "flatten gold gate",
+            "rename -hide gold/a:gl_pin",
+            "opt_clean gold gate",
             "expose -evert gold/t:ptd_* gate/t:ptd_* gold/t:fake* gate/t:fake*",
             "equiv_make gold gate equiv",
             "hierarchy -top equiv",
+            # Cut every matched net, so no proof reaches past one cell
+            "select -set matched equiv/t:$equiv %co:+[Y] equiv/t:$equiv %d equiv/x:* %d",
+            "expose -cut @matched",
             "equiv_simple",
             "equiv_induct",
             "equiv_status -assert",
