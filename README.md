@@ -239,13 +239,15 @@ ptd_enc_output_flat       FAIL no kept reports
   of this release. It meets 450 MHz before placement with +476.4 ps. The
   slang front end gives every instance its own module, so the eight engines
   are mapped eight times, which is most of the 1 h 16 min.
-* `make test-gl-top` has not run on any netlist. Verilator needs more than
-  9.7 GB for the 1.27 million-cell netlist, more than was free beside the
-  layouts. On the netlist of tree 0b7dca7 its first steps ran: `make
-  test-gl-cells` passed, and `make test-gl-inline` proved five modules and
-  then spent over an hour in the equivalence check of a sixth (the QPP test
-  of the job queue) before it was stopped. The inline check has no time
-  limit of its own.
+* `make test-gl-top` has not run to its end on any netlist. Verilator needs
+  more than 9.7 GB for the 1.27 million-cell netlist, more than was free
+  beside the layouts. On the netlist of tree 0b7dca7 its first two steps
+  passed. `make test-gl-cells` checked every cell model, and `make
+  test-gl-inline` proved all six modules of its set, which use the 41 cell
+  functions of the netlist, in 39 s with a peak of 0.4 GB. The QPP test of
+  the job queue, the largest module of the set at 1,939 cells, took 4.3 s
+  of its 300 s limit (`GL_INLINE_TIMEOUT`). The same module had run past
+  that limit, and failed, before each matched net was cut for the proof.
 * Layout (`make -C syn pnr-report`, table above) is clean and kept for
   `ptd_csr` only. The other units miss or have not run:
   - `ptd_siso_engine` (55,654 cells after synthesis, 7,204 flops) was laid
