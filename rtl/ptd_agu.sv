@@ -87,8 +87,8 @@ module ptd_agu
 
   assign prep_start = job_state == JOB_WAIT && !shadow_valid;
   assign load_start = job_state == JOB_PREP && prep_done && table_job;
-  assign commit        = (job_state == JOB_PREP && prep_done && !table_job) ||
-                         (job_state == JOB_TABLE && load_done && load_status == ST_OK);
+  assign commit = (job_state == JOB_PREP && prep_done && !table_job) ||
+                  (job_state == JOB_TABLE && load_done && load_status == ST_OK);
   assign half.agu_ready = shadow_valid;
 
   always_ff @(posedge clk) begin

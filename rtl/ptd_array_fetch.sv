@@ -53,7 +53,8 @@ module ptd_array_fetch
   // The first half-iteration reads the systematic row, then the parity row of
   // the same sub-window, from one bank in two cycles
   assign parity_field = constituent ? FIELD_P2 : FIELD_P1;
-  assign issue_first  = running && !fetch_second && (fetch_row < subwins) && !slot_full[fetch_row[0]];
+  assign issue_first = running && !fetch_second && (fetch_row < subwins) &&
+      !slot_full[fetch_row[0]];
   assign issue = issue_first || fetch_second;
   assign issue_last = fetch_second || (issue_first && !first_half);
   assign field = (first_half && !fetch_second) ? FIELD_SYS : parity_field;

@@ -27,6 +27,7 @@ package ptd_array_pkg;
   // ===========================================================================
   // Sub-window n of a window sits in group member n div 24 at offset n mod 24
   function automatic logic [CHUNK_W-1:0] chunk_of(input subwin_t subwin);
+    // verilog_format: off
     return (subwin >= 8'd168) ? 3'd7 :
            (subwin >= 8'd144) ? 3'd6 :
            (subwin >= 8'd120) ? 3'd5 :
@@ -34,6 +35,7 @@ package ptd_array_pkg;
            (subwin >= 8'd72)  ? 3'd3 :
            (subwin >= 8'd48)  ? 3'd2 :
            (subwin >= 8'd24)  ? 3'd1 : 3'd0;
+    // verilog_format: on
   endfunction
 
   function automatic logic [BOUNDARY_W-1:0] offset_of(input subwin_t subwin);

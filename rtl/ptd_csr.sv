@@ -345,9 +345,9 @@ module ptd_csr
   assign regs.irq_mask = irq_mask;
   assign regs.coal_count = coal_count;
   assign regs.coal_timeout = coal_timeout;
-  assign regs.irq_clear      = (write_commit && write_offset == REG_IRQ_STATUS) ?
+  assign regs.irq_clear = (write_commit && write_offset == REG_IRQ_STATUS) ?
       write_ones[IRQ_CAUSES-2:0] : '0;
-  assign regs.cpl_err_clear  = write_commit && write_offset == REG_CPL_ERR &&
+  assign regs.cpl_err_clear = write_commit && write_offset == REG_CPL_ERR &&
       write_ones[CPL_ERR_VALID];
 
   // awprot and arprot carry no meaning here

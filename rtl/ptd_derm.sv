@@ -211,7 +211,8 @@ module ptd_derm
 
       assign ncb = ncb_of(job_q.k, job_q.memory);
       assign harq_rd.req_valid = (harq_state_q == RD_REQ);
-      assign harq_rd.req_addr   = harq_second_q ? job_q.harq_addr : job_q.harq_addr + addr_t'(start_pos);
+      assign harq_rd.req_addr = harq_second_q ? job_q.harq_addr :
+          job_q.harq_addr + addr_t'(start_pos);
       assign harq_rd.req_len = harq_second_q ? dma_len_t'(start_pos) : dma_len_t'(ncb - start_pos);
       assign harq_rd.data_ready = (harq_open_q != '0) && (abort || harq_buf_ready);
       assign harq_accept = harq_rd.req_valid && harq_rd.req_ready;

@@ -140,7 +140,8 @@ module ptd_derm_expand
   logic in_ok;
   logic harq_ok;
 
-  assign take = ({{(E_W - COUNT_W) {1'b0}}, s2_total_q} > remain_q) ? COUNT_W'(remain_q) : s2_total_q;
+  assign take = ({{(E_W - COUNT_W) {1'b0}}, s2_total_q} > remain_q) ? COUNT_W'(remain_q) :
+      s2_total_q;
   assign use_harq = combine && s2_first_pass_q;
   assign in_ok = (in_avail >= IN_COUNT_W'(take));
   assign harq_ok = !use_harq || (harq_avail >= HARQ_COUNT_W'(s2_len_q));

@@ -144,7 +144,8 @@ module ptd_derm_setup
         STEP_W'(2): begin
           subwins <= SUBWIN_W'((span_q + k_t'(ROW_LANES - 1)) >> LANE_W);
           last_steps <= LEN_W'({1'b0, span_q[LANE_W-1:0] - LANE_W'(1)}) + LEN_W'(1);
-          unit_count <= UNIT_W'({((span_q + k_t'(ROW_LANES - 1)) >> LANE_W), 1'b0} << log2m_q) + UNIT_W'(2);
+          unit_count <= UNIT_W'({((span_q + k_t'(ROW_LANES - 1)) >> LANE_W), 1'b0} << log2m_q) +
+              UNIT_W'(2);
           for (int w = 0; w < int'(ENGINES); w++) begin
             starts_q[w] <= POS_W'(w) * POS_W'(span_q);
           end

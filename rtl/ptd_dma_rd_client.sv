@@ -329,12 +329,12 @@ module ptd_dma_rd_client
 
   assign buf_re = row_ready && out_room;
   assign send_row = buf_re && !((rows_read_q == '0) && out_shifted);
-  assign send_flush  = out_active && out_room && !row_ready && out_shifted && !slot_extra[out_ptr_q]
-                    && (rows_read_q == slot_out_beats[out_ptr_q]);
+  assign send_flush = out_active && out_room && !row_ready && out_shifted && !slot_extra[out_ptr_q]
+                   && (rows_read_q == slot_out_beats[out_ptr_q]);
 
   // The error beat waits until every burst of the transfer has drained
-  assign send_fail   = out_active && out_room && !row_ready && slot_fail_seen_q[out_ptr_q]
-                    && slot_issued[out_ptr_q] && slot_idle[out_ptr_q];
+  assign send_fail = out_active && out_room && !row_ready && slot_fail_seen_q[out_ptr_q]
+                  && slot_issued[out_ptr_q] && slot_idle[out_ptr_q];
 
   assign emit = send_row || send_flush || send_fail;
   assign release_slot = send_fail || ((send_row || send_flush) && out_final);

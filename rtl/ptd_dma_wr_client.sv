@@ -177,8 +177,8 @@ module ptd_dma_wr_client
   // Memory beat m is ready once client beat m is buffered, and the extra
   // final memory beat once the last client beat is.
   assign iss_rows = slot_rows[issue_slot];
-  assign avail    = iss_rows + xfer_beats_t'(slot_extra[issue_slot]
-                 && (iss_rows == slot_in_beats[issue_slot]));
+  assign avail = iss_rows + xfer_beats_t'(slot_extra[issue_slot]
+              && (iss_rows == slot_in_beats[issue_slot]));
 
   // A failed transfer issues no further burst. Its buffered rows sit between
   // its sent rows and those of the next transfer, and rows are freed in ring

@@ -170,8 +170,8 @@ module ptd_enc_lanes
   assign rows_done = group_done && group_is_last;
   assign idle = !active && !outcome_pending;
   assign next_group = group_done ? group + 1'b1 : group;
-  assign next_lanes    = (next_group == job_groups - 1'b1 && job_half_last)
-                       ? ENC_LANES'({HALF_LANES{1'b1}}) : '1;
+  assign next_lanes = (next_group == job_groups - 1'b1 && job_half_last)
+                    ? ENC_LANES'({HALF_LANES{1'b1}}) : '1;
 
   // A table group is fetched while the current one finishes
   assign take_beat = active && job_table && (!loaded || group_done)

@@ -58,8 +58,8 @@ package ptd_enc_pkg;
   localparam int unsigned SYS_WORD_W = $clog2(SYS_WORDS);
   localparam int unsigned SYS_DEPTH = 2 * (1 << SYS_WORD_W);
   localparam int unsigned SYS_ADDR_W = SYS_WORD_W + 1;
-  localparam int unsigned PAR_WORDS    = (CB_WORD - 2 + 2 * K_MAX + 2 * MEM_MAX + CB_WORD - 1)
-                                         / CB_WORD;
+  localparam int unsigned PAR_WORDS = (CB_WORD - 2 + 2 * K_MAX + 2 * MEM_MAX + CB_WORD - 1)
+                                      / CB_WORD;
   localparam int unsigned PAR_WORD_W = $clog2(PAR_WORDS);
   localparam int unsigned PAR_DEPTH = 2 * (1 << PAR_WORD_W);
   localparam int unsigned PAR_ADDR_W = PAR_WORD_W + 1;

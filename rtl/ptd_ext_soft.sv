@@ -158,7 +158,7 @@ module ptd_ext_soft
   // delay the stream.
   assign write_clash = (wr_en != '0) && wr_set == stream_set;
   assign fifo_pop = soft_rd.valid && soft_rd.ready;
-  assign issue       = issuing && !write_clash &&
+  assign issue = issuing && !write_clash &&
       (int'(fifo_count) + int'(ret_valid) - int'(fifo_pop)) < FIFO_DEPTH;
 
   always_comb begin

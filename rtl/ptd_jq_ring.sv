@@ -223,7 +223,8 @@ module ptd_jq_ring
   end
 
   // an entry leaves the count with its last read and returns as the capture
-  assign held = HELD_W'(entry_fill) + HELD_W'((capture && capture_last) || assembly_valid) + checking;
+  assign held = HELD_W'(entry_fill) + HELD_W'((capture && capture_last) || assembly_valid) +
+      checking;
 
   // ===========================================================================
   // Parameter checks

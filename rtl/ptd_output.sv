@@ -180,7 +180,8 @@ module ptd_output
       assign soft_on = job_q.soft_out;
       assign soft_rd.start = (state_q == OUT_RUN) && soft_on && !started_q && !soft_rd.busy;
       assign soft_rd.set = job_q.hd_set;
-      assign soft_rd.ready = started_q && !read_done_q && (skid_count_q < FIFO_COUNT_W'(FIFO_DEPTH));
+      assign soft_rd.ready = started_q && !read_done_q &&
+          (skid_count_q < FIFO_COUNT_W'(FIFO_DEPTH));
       assign skid_push = soft_rd.valid && soft_rd.ready;
 
       assign soft_wr.req_valid = (state_q == OUT_RUN) && soft_on && !req_done_q;

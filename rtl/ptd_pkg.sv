@@ -507,6 +507,7 @@ package ptd_pkg;
       4'd4:    group = {window[1:0], 1'b0};
       default: group = window;
     endcase
+    // verilog_format: off
     chunk = (subwin >= 8'd168) ? 3'd7 :
             (subwin >= 8'd144) ? 3'd6 :
             (subwin >= 8'd120) ? 3'd5 :
@@ -514,6 +515,7 @@ package ptd_pkg;
             (subwin >= 8'd72)  ? 3'd3 :
             (subwin >= 8'd48)  ? 3'd2 :
             (subwin >= 8'd24)  ? 3'd1 : 3'd0;
+    // verilog_format: on
     return group + chunk;
   endfunction
 
@@ -521,6 +523,7 @@ package ptd_pkg;
   function automatic logic [CH_ROW_W-1:0] ch_row_of(input ch_field_e field,
                                                     input logic [7:0] subwin);
     logic [7:0] offset;
+    // verilog_format: off
     offset = (subwin >= 8'd168) ? 8'd168 :
              (subwin >= 8'd144) ? 8'd144 :
              (subwin >= 8'd120) ? 8'd120 :
@@ -528,6 +531,7 @@ package ptd_pkg;
              (subwin >= 8'd72)  ? 8'd72  :
              (subwin >= 8'd48)  ? 8'd48  :
              (subwin >= 8'd24)  ? 8'd24  : 8'd0;
+    // verilog_format: on
     return CH_ROW_W'(field) * CH_ROW_W'(CH_ROWS_FIELD) + CH_ROW_W'(subwin - offset);
   endfunction
 

@@ -204,7 +204,8 @@ module ptd_rate_match
       logic from_sys;
       logic in_range;
       from_sys = read_before || (read_at && CB_OFS_W'(j) < boundary_ofs);
-      in_range  = !(read_first && CB_OFS_W'(j) < start_ofs) && !(read_last && CB_OFS_W'(j) > last_ofs);
+      in_range = !(read_first && CB_OFS_W'(j) < start_ofs) &&
+          !(read_last && CB_OFS_W'(j) > last_ofs);
       merged[j] = from_sys ? sys_rdata[j] : par_rdata[j];
       select[j] = in_range && (from_sys || window[j]);
     end

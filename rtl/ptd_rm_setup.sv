@@ -116,8 +116,8 @@ module ptd_rm_setup
       divisor <= wide_t'(punct_period) << (STEPS - 1);
       rem_step <= wide_t'(CB_WORD);
       rem_boundary <= wide_t'(boundary[CB_OFS_W-1:0]);
-      rem_start    <= (start_word > boundary_word)
-                    ? wide_t'({start_word, CB_OFS_W'(0)}) - wide_t'(boundary) : '0;
+      rem_start <= (start_word > boundary_word)
+                 ? wide_t'({start_word, CB_OFS_W'(0)}) - wide_t'(boundary) : '0;
     end else if (busy) begin
       if (rem_step >= divisor) rem_step <= rem_step - divisor;
       if (rem_boundary >= divisor) rem_boundary <= rem_boundary - divisor;

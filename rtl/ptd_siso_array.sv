@@ -163,8 +163,11 @@ module ptd_siso_array
   assign need_beat = (state == ARRAY_RUN) && !beats_done;
   assign row_ok = slot_ready[pairs_taken[PAIR_IN_ROW_W]];
   assign beat_take = en_ctl && need_beat;
+  // Verible would write the & before a replication without its space
+  // verilog_format: off
   assign all_done = &(done_seen | ~engine_active |
                       (engine_done & {ENGINES{en_ctl && (state == ARRAY_RUN)}}));
+  // verilog_format: on
   assign row_end = beat_take && (pairs_taken[PAIR_IN_ROW_W-1:0] == '1);
   assign leave_row = row_end || (beat_take && (pairs_taken == pairs_last));
 
@@ -276,9 +279,12 @@ module ptd_siso_array
   assign need_beat_next = (state_next == ARRAY_RUN) &&
                           !(run_start ? (pairs == '0) :
                             (beats_done || (beat_take && (pairs_taken == pairs_last))));
-  assign beat_ok_next   = (beat_count_next != '0) &&
-                          slot_ready_next[run_start ? 1'b0 :
-                                          (pairs_taken[PAIR_IN_ROW_W] ^ row_end)];
+  // Verible would pack the condition inside the select without spaces
+  // verilog_format: off
+  assign beat_ok_next = (beat_count_next != '0) &&
+                        slot_ready_next[run_start ? 1'b0 :
+                                        (pairs_taken[PAIR_IN_ROW_W] ^ row_end)];
+  // verilog_format: on
   assign en_next = (!need_beat_next || beat_ok_next) && (held_count_next != SLOT_CNT_W'(SLOTS));
 
   // keep sits on each flop's block, because synthesis merges equal flops even

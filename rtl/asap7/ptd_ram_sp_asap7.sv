@@ -19,7 +19,8 @@ module ptd_ram_sp_asap7 #(
   // Macro choice
   // ===========================================================================
   // Wide arrays use the 256-bit macros, deep narrow ones the 2048x39 macro
-  localparam int unsigned MACRO_W = (WIDTH > 64) ? 256 : (DEPTH > 256) ? 39 : (DEPTH > 128) ? 34 : 64;
+  localparam int unsigned MACRO_W = (WIDTH > 64) ? 256 :
+                                    (DEPTH > 256) ? 39 : (DEPTH > 128) ? 34 : 64;
   localparam int unsigned MACRO_D = (WIDTH > 64) ? ((DEPTH > 64) ? 256 : 64) :
                                     (DEPTH > 256) ? 2048 : (DEPTH > 128) ? 256 : 128;
   localparam int unsigned MACRO_A = $clog2(MACRO_D);

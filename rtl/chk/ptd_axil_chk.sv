@@ -110,7 +110,8 @@ module ptd_axil_chk
   one_read :
   assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> ar_open == '0);
   b_after_aw_and_w :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> aw_open == 2'd1 && w_open == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid |-> aw_open == 2'd1 && w_open == 2'd1);
   r_after_ar :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> ar_open == 2'd1);
 

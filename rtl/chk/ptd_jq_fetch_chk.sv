@@ -127,7 +127,7 @@ module ptd_jq_fetch_chk
     req_window = ring_req_window[req_ring];
 
     reads_in_flight = int'(read_count[RING_DEC]) + int'(read_count[RING_ENC]);
-    read_beat_now   = read_head[RING_ENC] ? int'(read_beat[RING_ENC]) :
+    read_beat_now = read_head[RING_ENC] ? int'(read_beat[RING_ENC]) :
         read_head[RING_DEC] ? int'(read_beat[RING_DEC]) : 0;
 
     read_at = '{default: '0};

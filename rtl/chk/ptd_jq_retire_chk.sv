@@ -240,7 +240,8 @@ module ptd_jq_retire_chk
     else $error("FAIL: ring %0d CONS %0d outside the ring", ring, ring_cons[ring]);
 
     a_cons_bound :
-    assert property (consume[ring] |-> ((prod_last[ring] - cons_last[ring]) & ring_mask[ring]) != '0)
+    assert property (consume[ring] |->
+        ((prod_last[ring] - cons_last[ring]) & ring_mask[ring]) != '0)
     else $error("FAIL: ring %0d CONS passed PROD", ring);
 
     a_no_loss :

@@ -155,7 +155,8 @@ module ptd_siso_array_chk
   // The write buffer keeps one valid for every lane
   a_engines_in_step :
   assert property (array_run && en_ctl |->
-                   ((out_valid & engine_active) == '0) || ((out_valid & engine_active) == engine_active))
+                   ((out_valid & engine_active) == '0) ||
+                   ((out_valid & engine_active) == engine_active))
   else $error("FAIL: active engines out of step, output valid %b", out_valid & engine_active);
 
   a_abandon_running :
@@ -261,15 +262,14 @@ module ptd_siso_array_chk
 
   // An abandoned half-iteration withdraws the writes not yet taken
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // Verible puts every $stable argument on a line of its own
+    // verilog_format: off
     a_wr_hold :
-    assert property (ext_wr_valid[lane] && !ext_wr_ready && !abandon |=> ext_wr_valid[lane] && $stable(
-        ext_wr_addr[lane]
-    ) && $stable(
-        ext_wr_entry[lane]
-    ) && $stable(
-        ext_wr_soft[lane]
-    ))
+    assert property (ext_wr_valid[lane] && !ext_wr_ready && !abandon |=>
+        ext_wr_valid[lane] && $stable(ext_wr_addr[lane]) && $stable(ext_wr_entry[lane]) &&
+        $stable(ext_wr_soft[lane]))
     else $error("FAIL: write lane %0d changed before it was taken", lane);
+    // verilog_format: on
   end
 
   a_wr_running :
