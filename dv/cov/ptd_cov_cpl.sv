@@ -15,10 +15,11 @@ module ptd_cov_cpl #(
     input logic                   rsp_err
 );
 
-  c_cpl_several_records: cover property (@(posedge clk)
-      rst_n && start && burst >= BURST_BITS'(2));
-  c_cpl_writes_in_flight: cover property (@(posedge clk) rst_n && in_flight >= FLIGHT_BITS'(2));
-  c_cpl_error_write_queued: cover property (@(posedge clk)
-      rst_n && rsp_take && rsp_err && in_flight >= FLIGHT_BITS'(2));
+  c_cpl_several_records :
+  cover property (@(posedge clk) rst_n && start && burst >= BURST_BITS'(2));
+  c_cpl_writes_in_flight :
+  cover property (@(posedge clk) rst_n && in_flight >= FLIGHT_BITS'(2));
+  c_cpl_error_write_queued :
+  cover property (@(posedge clk) rst_n && rsp_take && rsp_err && in_flight >= FLIGHT_BITS'(2));
 
 endmodule

@@ -13,9 +13,9 @@ module ptd_cov_dma #(
 );
 
   // First error of a transfer while the client holds another transfer
-  c_read_error_queued: cover property (@(posedge clk)
-      rst_n && !WRITE && error && used >= USED_BITS'(2));
-  c_write_error_queued: cover property (@(posedge clk)
-      rst_n && WRITE && error && used >= USED_BITS'(2));
+  c_read_error_queued :
+  cover property (@(posedge clk) rst_n && !WRITE && error && used >= USED_BITS'(2));
+  c_write_error_queued :
+  cover property (@(posedge clk) rst_n && WRITE && error && used >= USED_BITS'(2));
 
 endmodule

@@ -14,10 +14,11 @@ module ptd_cov_fetch #(
     input logic                  fail
 );
 
-  c_fetch_several_descs: cover property (@(posedge clk)
-      rst_n && issue && issue_count >= COUNT_BITS'(2));
-  c_fetch_reads_in_flight: cover property (@(posedge clk) rst_n && fill >= FILL_BITS'(2));
-  c_fetch_error_read_queued: cover property (@(posedge clk)
-      rst_n && fail && fill >= FILL_BITS'(2));
+  c_fetch_several_descs :
+  cover property (@(posedge clk) rst_n && issue && issue_count >= COUNT_BITS'(2));
+  c_fetch_reads_in_flight :
+  cover property (@(posedge clk) rst_n && fill >= FILL_BITS'(2));
+  c_fetch_error_read_queued :
+  cover property (@(posedge clk) rst_n && fail && fill >= FILL_BITS'(2));
 
 endmodule

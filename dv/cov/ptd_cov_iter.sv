@@ -19,11 +19,17 @@ module ptd_cov_iter (
 
   assign reset_now = ran && !rst_n;
 
-  c_reset_idle: cover property (@(posedge clk) reset_now && state == 3'd0);
-  c_reset_start: cover property (@(posedge clk) reset_now && state == 3'd1);
-  c_reset_run: cover property (@(posedge clk) reset_now && state == 3'd2);
-  c_reset_drain: cover property (@(posedge clk) reset_now && state == 3'd3);
-  c_reset_check: cover property (@(posedge clk) reset_now && state == 3'd4);
-  c_reset_finish: cover property (@(posedge clk) reset_now && state == 3'd5);
+  c_reset_idle :
+  cover property (@(posedge clk) reset_now && state == 3'd0);
+  c_reset_start :
+  cover property (@(posedge clk) reset_now && state == 3'd1);
+  c_reset_run :
+  cover property (@(posedge clk) reset_now && state == 3'd2);
+  c_reset_drain :
+  cover property (@(posedge clk) reset_now && state == 3'd3);
+  c_reset_check :
+  cover property (@(posedge clk) reset_now && state == 3'd4);
+  c_reset_finish :
+  cover property (@(posedge clk) reset_now && state == 3'd5);
 
 endmodule

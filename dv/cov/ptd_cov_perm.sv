@@ -23,13 +23,16 @@ module ptd_cov_perm #(
 );
 
   // The queue is full when every lane of the held beat is still waiting
-  c_table_read_queue_full: cover property (@(posedge clk)
+  c_table_read_queue_full :
+  cover property (@(posedge clk)
       rst_n && table_mode && (&rd_pending) && (rd_pending & rd_blocked) != '0);
-  c_table_read_stall: cover property (@(posedge clk)
+  c_table_read_stall :
+  cover property (@(posedge clk)
       rst_n && table_mode && addr_valid && !addr_ready && (rd_pending & rd_blocked) != '0);
-  c_table_write_queue_full: cover property (@(posedge clk)
+  c_table_write_queue_full :
+  cover property (@(posedge clk)
       rst_n && table_mode && (&wr_pending) && (wr_pending & wr_blocked) != '0);
-  c_table_write_stall: cover property (@(posedge clk)
-      rst_n && table_mode && wr_valid && !wr_ready);
+  c_table_write_stall :
+  cover property (@(posedge clk) rst_n && table_mode && wr_valid && !wr_ready);
 
 endmodule

@@ -82,57 +82,96 @@ module ptd_cov_top #(
   assign decode_ok   = record_fire && status == 8'd0 && !ring;
 
   // Status of each record
-  c_status_ok: cover property (@(posedge clk) record_fire && status == 8'd0);
-  c_status_bad_field: cover property (@(posedge clk) record_fire && status == 8'd1);
-  c_status_unsupported: cover property (@(posedge clk) record_fire && status == 8'd2);
-  c_status_bad_table: cover property (@(posedge clk) record_fire && status == 8'd3);
-  c_status_dma_err: cover property (@(posedge clk) record_fire && status == 8'd4);
-  c_status_fetch_err: cover property (@(posedge clk) record_fire && status == 8'd5);
+  c_status_ok :
+  cover property (@(posedge clk) record_fire && status == 8'd0);
+  c_status_bad_field :
+  cover property (@(posedge clk) record_fire && status == 8'd1);
+  c_status_unsupported :
+  cover property (@(posedge clk) record_fire && status == 8'd2);
+  c_status_bad_table :
+  cover property (@(posedge clk) record_fire && status == 8'd3);
+  c_status_dma_err :
+  cover property (@(posedge clk) record_fire && status == 8'd4);
+  c_status_fetch_err :
+  cover property (@(posedge clk) record_fire && status == 8'd5);
 
   // Failing field of BAD_FIELD
-  c_bad_field_op: cover property (@(posedge clk) bad_field == 8'd1);
-  c_bad_field_k: cover property (@(posedge clk) bad_field == 8'd2);
-  c_bad_field_windows: cover property (@(posedge clk) bad_field == 8'd3);
-  c_bad_field_memory: cover property (@(posedge clk) bad_field == 8'd4);
-  c_bad_field_poly_fb: cover property (@(posedge clk) bad_field == 8'd5);
-  c_bad_field_poly_ff: cover property (@(posedge clk) bad_field == 8'd6);
-  c_bad_field_qpp: cover property (@(posedge clk) bad_field == 8'd8);
-  c_bad_field_e: cover property (@(posedge clk) bad_field == 8'd9);
-  c_bad_field_k0: cover property (@(posedge clk) bad_field == 8'd10);
-  c_bad_field_mask: cover property (@(posedge clk) bad_field == 8'd11);
-  c_bad_field_harq_mode: cover property (@(posedge clk) bad_field == 8'd12);
-  c_bad_field_in_shift: cover property (@(posedge clk) bad_field == 8'd14);
-  c_bad_field_half_limit: cover property (@(posedge clk) bad_field == 8'd15);
-  c_bad_field_min_half: cover property (@(posedge clk) bad_field == 8'd16);
-  c_bad_field_crc: cover property (@(posedge clk) bad_field == 8'd17);
-  c_bad_field_scale: cover property (@(posedge clk) bad_field == 8'd18);
-  c_bad_field_addr: cover property (@(posedge clk) bad_field == 8'd19);
+  c_bad_field_op :
+  cover property (@(posedge clk) bad_field == 8'd1);
+  c_bad_field_k :
+  cover property (@(posedge clk) bad_field == 8'd2);
+  c_bad_field_windows :
+  cover property (@(posedge clk) bad_field == 8'd3);
+  c_bad_field_memory :
+  cover property (@(posedge clk) bad_field == 8'd4);
+  c_bad_field_poly_fb :
+  cover property (@(posedge clk) bad_field == 8'd5);
+  c_bad_field_poly_ff :
+  cover property (@(posedge clk) bad_field == 8'd6);
+  c_bad_field_qpp :
+  cover property (@(posedge clk) bad_field == 8'd8);
+  c_bad_field_e :
+  cover property (@(posedge clk) bad_field == 8'd9);
+  c_bad_field_k0 :
+  cover property (@(posedge clk) bad_field == 8'd10);
+  c_bad_field_mask :
+  cover property (@(posedge clk) bad_field == 8'd11);
+  c_bad_field_harq_mode :
+  cover property (@(posedge clk) bad_field == 8'd12);
+  c_bad_field_in_shift :
+  cover property (@(posedge clk) bad_field == 8'd14);
+  c_bad_field_half_limit :
+  cover property (@(posedge clk) bad_field == 8'd15);
+  c_bad_field_min_half :
+  cover property (@(posedge clk) bad_field == 8'd16);
+  c_bad_field_crc :
+  cover property (@(posedge clk) bad_field == 8'd17);
+  c_bad_field_scale :
+  cover property (@(posedge clk) bad_field == 8'd18);
+  c_bad_field_addr :
+  cover property (@(posedge clk) bad_field == 8'd19);
 
   // Failing field of UNSUPPORTED
-  c_unsupported_op: cover property (@(posedge clk) unsupported == 8'd1);
-  c_unsupported_ilv_mode: cover property (@(posedge clk) unsupported == 8'd7);
-  c_unsupported_harq_mode: cover property (@(posedge clk) unsupported == 8'd12);
-  c_unsupported_soft_out: cover property (@(posedge clk) unsupported == 8'd13);
+  c_unsupported_op :
+  cover property (@(posedge clk) unsupported == 8'd1);
+  c_unsupported_ilv_mode :
+  cover property (@(posedge clk) unsupported == 8'd7);
+  c_unsupported_harq_mode :
+  cover property (@(posedge clk) unsupported == 8'd12);
+  c_unsupported_soft_out :
+  cover property (@(posedge clk) unsupported == 8'd13);
 
   // Failing transfer of DMA_ERR and FETCH_ERR
-  c_dma_err_input: cover property (@(posedge clk) dma_err == 4'd1);
-  c_dma_err_harq_read: cover property (@(posedge clk) dma_err == 4'd2);
-  c_dma_err_table: cover property (@(posedge clk) dma_err == 4'd3);
-  c_dma_err_encoder_input: cover property (@(posedge clk) dma_err == 4'd4);
-  c_dma_err_harq_write: cover property (@(posedge clk) dma_err == 4'd8);
-  c_dma_err_hard: cover property (@(posedge clk) dma_err == 4'd9);
-  c_dma_err_soft: cover property (@(posedge clk) dma_err == 4'd10);
-  c_dma_err_encoder_output: cover property (@(posedge clk) dma_err == 4'd11);
-  c_fetch_err_descriptor: cover property (@(posedge clk) fetch_err == 4'd0);
+  c_dma_err_input :
+  cover property (@(posedge clk) dma_err == 4'd1);
+  c_dma_err_harq_read :
+  cover property (@(posedge clk) dma_err == 4'd2);
+  c_dma_err_table :
+  cover property (@(posedge clk) dma_err == 4'd3);
+  c_dma_err_encoder_input :
+  cover property (@(posedge clk) dma_err == 4'd4);
+  c_dma_err_harq_write :
+  cover property (@(posedge clk) dma_err == 4'd8);
+  c_dma_err_hard :
+  cover property (@(posedge clk) dma_err == 4'd9);
+  c_dma_err_soft :
+  cover property (@(posedge clk) dma_err == 4'd10);
+  c_dma_err_encoder_output :
+  cover property (@(posedge clk) dma_err == 4'd11);
+  c_fetch_err_descriptor :
+  cover property (@(posedge clk) fetch_err == 4'd0);
 
   // Stop reason of decode jobs that completed
-  c_stop_limit: cover property (@(posedge clk) decode_ok && stop_reason == 2'd0);
-  c_stop_crc: cover property (@(posedge clk) decode_ok && stop_reason == 2'd1);
-  c_stop_stability: cover property (@(posedge clk) decode_ok && stop_reason == 2'd2);
+  c_stop_limit :
+  cover property (@(posedge clk) decode_ok && stop_reason == 2'd0);
+  c_stop_crc :
+  cover property (@(posedge clk) decode_ok && stop_reason == 2'd1);
+  c_stop_stability :
+  cover property (@(posedge clk) decode_ok && stop_reason == 2'd2);
 
   // A decode job completes in the build without the four options
-  c_minimal_build: cover property (@(posedge clk)
-      !ENCODER_EN && !HARQ_EN && !TABLE_EN && !SOFT_OUT_EN && decode_ok);
+  c_minimal_build :
+  cover property (@(posedge clk) !ENCODER_EN && !HARQ_EN && !TABLE_EN && !SOFT_OUT_EN && decode_ok);
 
   // ===========================================================================
   // Error response on each DMA client
@@ -143,24 +182,38 @@ module ptd_cov_top #(
   assign read_err  = rst_n && rvalid && rready && rresp[1];
   assign write_err = rst_n && bvalid && bready && bresp[1];
 
-  c_read_err_descriptor: cover property (@(posedge clk) read_err && rid == 4'd0);
-  c_read_err_input: cover property (@(posedge clk) read_err && rid == 4'd1);
-  c_read_err_harq: cover property (@(posedge clk) read_err && rid == 4'd2);
-  c_read_err_table: cover property (@(posedge clk) read_err && rid == 4'd3);
-  c_read_err_encoder: cover property (@(posedge clk) read_err && rid == 4'd4);
-  c_write_err_harq: cover property (@(posedge clk) write_err && bid == 4'd0);
-  c_write_err_hard: cover property (@(posedge clk) write_err && bid == 4'd1);
-  c_write_err_soft: cover property (@(posedge clk) write_err && bid == 4'd2);
-  c_write_err_record: cover property (@(posedge clk) write_err && bid == 4'd3);
-  c_write_err_encoder: cover property (@(posedge clk) write_err && bid == 4'd4);
+  c_read_err_descriptor :
+  cover property (@(posedge clk) read_err && rid == 4'd0);
+  c_read_err_input :
+  cover property (@(posedge clk) read_err && rid == 4'd1);
+  c_read_err_harq :
+  cover property (@(posedge clk) read_err && rid == 4'd2);
+  c_read_err_table :
+  cover property (@(posedge clk) read_err && rid == 4'd3);
+  c_read_err_encoder :
+  cover property (@(posedge clk) read_err && rid == 4'd4);
+  c_write_err_harq :
+  cover property (@(posedge clk) write_err && bid == 4'd0);
+  c_write_err_hard :
+  cover property (@(posedge clk) write_err && bid == 4'd1);
+  c_write_err_soft :
+  cover property (@(posedge clk) write_err && bid == 4'd2);
+  c_write_err_record :
+  cover property (@(posedge clk) write_err && bid == 4'd3);
+  c_write_err_encoder :
+  cover property (@(posedge clk) write_err && bid == 4'd4);
 
   // ===========================================================================
   // Interrupt causes and the completion ring
   // ===========================================================================
-  c_irq_count: cover property (@(posedge clk) rst_n && irq_status[0]);
-  c_irq_timer: cover property (@(posedge clk) rst_n && irq_status[1]);
-  c_irq_error: cover property (@(posedge clk) rst_n && irq_status[2]);
-  c_irq_cpl_write: cover property (@(posedge clk) rst_n && irq_status[3]);
+  c_irq_count :
+  cover property (@(posedge clk) rst_n && irq_status[0]);
+  c_irq_timer :
+  cover property (@(posedge clk) rst_n && irq_status[1]);
+  c_irq_error :
+  cover property (@(posedge clk) rst_n && irq_status[2]);
+  c_irq_cpl_write :
+  cover property (@(posedge clk) rst_n && irq_status[3]);
 
   logic [15:0] size_mask;
   logic        cpl_full;
@@ -168,8 +221,8 @@ module ptd_cov_top #(
   assign size_mask = ~(16'hFFFF << cpl_size);
   assign cpl_full  = ((cpl_prod + 16'd1) & size_mask) == cpl_cons;
 
-  c_cpl_full_stall: cover property (@(posedge clk)
-      rst_n && cpl_full && (dec_done_valid || enc_done_valid));
+  c_cpl_full_stall :
+  cover property (@(posedge clk) rst_n && cpl_full && (dec_done_valid || enc_done_valid));
 
   // ===========================================================================
   // Decode jobs that completed
@@ -178,20 +231,33 @@ module ptd_cov_top #(
 
   assign done_ok = rst_n && done_valid && done_ready && done_status == 8'd0;
 
-  c_windows_1: cover property (@(posedge clk) done_ok && done_windows == 4'd1);
-  c_windows_2: cover property (@(posedge clk) done_ok && done_windows == 4'd2);
-  c_windows_4: cover property (@(posedge clk) done_ok && done_windows == 4'd4);
-  c_windows_8: cover property (@(posedge clk) done_ok && done_windows == 4'd8);
+  c_windows_1 :
+  cover property (@(posedge clk) done_ok && done_windows == 4'd1);
+  c_windows_2 :
+  cover property (@(posedge clk) done_ok && done_windows == 4'd2);
+  c_windows_4 :
+  cover property (@(posedge clk) done_ok && done_windows == 4'd4);
+  c_windows_8 :
+  cover property (@(posedge clk) done_ok && done_windows == 4'd8);
 
-  c_memory_2: cover property (@(posedge clk) done_ok && done_memory == 2'd2);
-  c_memory_3: cover property (@(posedge clk) done_ok && done_memory == 2'd3);
-  c_k_40: cover property (@(posedge clk) done_ok && done_k == 13'd40);
-  c_k_6144: cover property (@(posedge clk) done_ok && done_k == 13'd6144);
-  c_period_1: cover property (@(posedge clk) done_ok && done_period == 6'd1);
-  c_period_32: cover property (@(posedge clk) done_ok && done_period == 6'd32);
-  c_harq_off: cover property (@(posedge clk) done_ok && done_harq == 2'd0);
-  c_harq_store: cover property (@(posedge clk) done_ok && done_harq == 2'd1);
-  c_harq_combine: cover property (@(posedge clk) done_ok && done_harq == 2'd2);
+  c_memory_2 :
+  cover property (@(posedge clk) done_ok && done_memory == 2'd2);
+  c_memory_3 :
+  cover property (@(posedge clk) done_ok && done_memory == 2'd3);
+  c_k_40 :
+  cover property (@(posedge clk) done_ok && done_k == 13'd40);
+  c_k_6144 :
+  cover property (@(posedge clk) done_ok && done_k == 13'd6144);
+  c_period_1 :
+  cover property (@(posedge clk) done_ok && done_period == 6'd1);
+  c_period_32 :
+  cover property (@(posedge clk) done_ok && done_period == 6'd32);
+  c_harq_off :
+  cover property (@(posedge clk) done_ok && done_harq == 2'd0);
+  c_harq_store :
+  cover property (@(posedge clk) done_ok && done_harq == 2'd1);
+  c_harq_combine :
+  cover property (@(posedge clk) done_ok && done_harq == 2'd2);
 
   // Transmitted positions T of the circular buffer. With E > 2T the
   // transmission wraps from Ncb - 1 to 0 at least twice, wherever it starts.
@@ -213,6 +279,7 @@ module ptd_cov_top #(
     sent = int'(done_k) + 2 * int'(done_memory) + (parity / period) * period_bits + tail_bits;
   end
 
-  c_repetition_2_wraps: cover property (@(posedge clk) done_ok && int'(done_e) > 2 * sent);
+  c_repetition_2_wraps :
+  cover property (@(posedge clk) done_ok && int'(done_e) > 2 * sent);
 
 endmodule
