@@ -218,17 +218,25 @@ module ptd_tb_case
       fail($sformatf("IRQ_STATUS.ERROR set with no error record among %0d new ones", pending));
     end
     if ((earlier & IRQ_COUNT) != 0 && (threshold[15:0] == 0 || pending < threshold[15:0])) begin
+      // Verible splits this message call at its parentheses
+      // verilog_format: off
       fail($sformatf("IRQ_STATUS.COUNT set with %0d records pending, COAL_COUNT %0d", pending,
                      threshold[15:0]));
+      // verilog_format: on
     end
-    if ((earlier & IRQ_TIMER) != 0 && timeout[23:0] == 0) fail("IRQ_STATUS.TIMER with COAL_TIMEOUT 0");
+    if ((earlier & IRQ_TIMER) != 0 && timeout[23:0] == 0)
+      fail("IRQ_STATUS.TIMER with COAL_TIMEOUT 0");
 
     // Bits the pending records call for
     u_axil.read_ok(R_IRQ_STATUS, later);
-    if (error_seen && (later & IRQ_ERROR) == 0) fail("error record pending without IRQ_STATUS.ERROR");
+    if (error_seen && (later & IRQ_ERROR) == 0)
+      fail("error record pending without IRQ_STATUS.ERROR");
     if (threshold[15:0] != 0 && pending >= threshold[15:0] && (later & IRQ_COUNT) == 0) begin
+      // Verible splits this message call at its parentheses
+      // verilog_format: off
       fail($sformatf("%0d records pending, COAL_COUNT %0d, without IRQ_STATUS.COUNT", pending,
                      threshold[15:0]));
+      // verilog_format: on
     end
     repeat (2) @(posedge clk);
     if ((later & mask & 32'hF) != 0 && u_irq.level !== 1'b1) begin
