@@ -580,8 +580,8 @@ module ptd_dma_tb;
       wait_idle("rate-combine");
       first = (rd_first_cycle[RD_INPUT] < rd_first_cycle[RD_HARQ]) ? rd_first_cycle[RD_INPUT]
                                                                    : rd_first_cycle[RD_HARQ];
-      last  = (rd_last_cycle[RD_INPUT] > rd_last_cycle[RD_HARQ]) ? rd_last_cycle[RD_INPUT]
-                                                                 : rd_last_cycle[RD_HARQ];
+      last = (rd_last_cycle[RD_INPUT] > rd_last_cycle[RD_HARQ]) ? rd_last_cycle[RD_INPUT]
+                                                                : rd_last_cycle[RD_HARQ];
       rate = real'(rd_beats[RD_INPUT] + rd_beats[RD_HARQ]) / real'(last - first + 1);
       $display("RATE input and HARQ together: %0d beats in %0d cycles = %0.3f beats per cycle",
                rd_beats[RD_INPUT] + rd_beats[RD_HARQ], last - first + 1, rate);

@@ -222,7 +222,8 @@ module ptd_enc_tb;
         || token.ring != RING_ENC) begin
       fail($sformatf("out of order: index %0d tag %h", token.ring_index, token.tag));
     end
-    if (token.status != status_e'(expect_job.exp_status) || token.err_field != expect_job.exp_detail) begin
+    if (token.status != status_e'(expect_job.exp_status) ||
+        token.err_field != expect_job.exp_detail) begin
       fail($sformatf(
            "status %0d detail %h, model %0d detail %h",
            token.status,
@@ -231,7 +232,8 @@ module ptd_enc_tb;
            expect_job.exp_detail
            ));
     end
-    write_failed = expect_job.exp_status == ST_DMA_ERR && expect_job.exp_detail[3:0] == XFER_ENC_OUT;
+    write_failed = expect_job.exp_status == ST_DMA_ERR &&
+        expect_job.exp_detail[3:0] == XFER_ENC_OUT;
     if (expect_job.exp_status == ST_OK || write_failed) begin
       if (!write_count.exists(out_addr) || write_count[out_addr] != 1) begin
         fail("output not written exactly once");
@@ -271,7 +273,8 @@ module ptd_enc_tb;
     errors = 0;
     wait (rst_n === 1'b1);
     limit = WATCHDOG_BASE + WATCHDOG_JOB * u64'(jobs.size());
-    while ((done_count < jobs.size() || (reset_at != 0 && (reset_end == 0 || cycle < reset_end + 2)))
+    while ((done_count < jobs.size() ||
+            (reset_at != 0 && (reset_end == 0 || cycle < reset_end + 2)))
            && cycle < limit + reset_end) begin
       @(posedge clk);
     end

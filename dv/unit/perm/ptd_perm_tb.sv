@@ -183,12 +183,12 @@ module ptd_perm_tb #(
       for (int b = 0; b <= bank; b++) if (first[b] > pair) first[b] = pair;
     end
     @(negedge clk);
-    half.job_switch = 1'b1;
-    addr.valid      = 1'b0;
-    addr.addr       = '0;
-    addr.lane_en    = '0;
-    addr.geom_k     = K_W'(spec.k);
-    addr.geom_table = spec.table_mode;
+    half.job_switch      = 1'b1;
+    addr.valid           = 1'b0;
+    addr.addr            = '0;
+    addr.lane_en         = '0;
+    addr.geom_k          = K_W'(spec.k);
+    addr.geom_table      = spec.table_mode;
     addr.geom_bank_start = '0;
     for (int b = 1; b < 8; b++) addr.geom_bank_start[b] = (K_W - 1)'(first[b]);
     @(negedge clk);
@@ -213,7 +213,7 @@ module ptd_perm_tb #(
       for (int w = 0; w < 8; w++) begin
         for (int parity = 0; parity < 2; parity++) begin
           addr.lane_en[2*w+parity] = w < job.windows;
-          addr.addr[2*w+parity]    = (w < job.windows) ?
+          addr.addr[2*w+parity] = (w < job.windows) ?
               K_W'(order[w*steps+2*t+parity]) : K_W'($urandom);
         end
       end

@@ -25,8 +25,8 @@ module ptd_ram_pair_check #(
   logic [ WIDTH-1:0] sp_macro;
   logic [ WIDTH-1:0] rw_model;
   logic [ WIDTH-1:0] rw_macro;
-  logic [ WIDTH-1:0] written   [DEPTH];
-  logic [DEPTH-1:0]  valid_row;
+  logic [ WIDTH-1:0] written       [DEPTH];
+  logic [ DEPTH-1:0] valid_row;
   logic              check_sp;
   logic              check_rw;
   logic [ADDR_W-1:0] check_sp_addr;
@@ -115,8 +115,11 @@ module ptd_ram_pair_check #(
       addr  = (op < DEPTH) ? ADDR_W'(op) : ADDR_W'($urandom_range(0, DEPTH - 1));
       raddr = ADDR_W'($urandom_range(0, DEPTH - 1));
       re    = ($urandom_range(0, 1) != 0);
+      // Verible puts each word of the list on a line of its own
+      // verilog_format: off
       wdata = WIDTH'({$urandom(), $urandom(), $urandom(), $urandom(),
                       $urandom(), $urandom(), $urandom(), $urandom()});
+      // verilog_format: on
       // Rows are filled whole first, then written through random masks
       wmask = (op < DEPTH) ? '1 : WIDTH'({$urandom(), $urandom(), $urandom(), $urandom(),
                                           $urandom(), $urandom(), $urandom(), $urandom()});
@@ -144,12 +147,54 @@ module ptd_ram_tb;
 
   always #5 clk = ~clk;
 
-  ptd_ram_pair_check #(.WIDTH(256), .DEPTH(72)) u_ch (.clk(clk), .done(done[0]), .errors(errors[0]));
-  ptd_ram_pair_check #(.WIDTH(14), .DEPTH(384)) u_ext (.clk(clk), .done(done[1]), .errors(errors[1]));
-  ptd_ram_pair_check #(.WIDTH(256), .DEPTH(256)) u_buf (.clk(clk), .done(done[2]), .errors(errors[2]));
-  ptd_ram_pair_check #(.WIDTH(80), .DEPTH(24)) u_bnd (.clk(clk), .done(done[3]), .errors(errors[3]));
-  ptd_ram_pair_check #(.WIDTH(13), .DEPTH(40)) u_small (.clk(clk), .done(done[4]), .errors(errors[4]));
-  ptd_ram_pair_check #(.WIDTH(32), .DEPTH(32)) u_hd (.clk(clk), .done(done[5]), .errors(errors[5]));
+  ptd_ram_pair_check #(
+      .WIDTH(256),
+      .DEPTH(72)
+  ) u_ch (
+      .clk(clk),
+      .done(done[0]),
+      .errors(errors[0])
+  );
+  ptd_ram_pair_check #(
+      .WIDTH(14),
+      .DEPTH(384)
+  ) u_ext (
+      .clk(clk),
+      .done(done[1]),
+      .errors(errors[1])
+  );
+  ptd_ram_pair_check #(
+      .WIDTH(256),
+      .DEPTH(256)
+  ) u_buf (
+      .clk(clk),
+      .done(done[2]),
+      .errors(errors[2])
+  );
+  ptd_ram_pair_check #(
+      .WIDTH(80),
+      .DEPTH(24)
+  ) u_bnd (
+      .clk(clk),
+      .done(done[3]),
+      .errors(errors[3])
+  );
+  ptd_ram_pair_check #(
+      .WIDTH(13),
+      .DEPTH(40)
+  ) u_small (
+      .clk(clk),
+      .done(done[4]),
+      .errors(errors[4])
+  );
+  ptd_ram_pair_check #(
+      .WIDTH(32),
+      .DEPTH(32)
+  ) u_hd (
+      .clk(clk),
+      .done(done[5]),
+      .errors(errors[5])
+  );
 
   initial begin
     int total;

@@ -108,11 +108,11 @@ module ptd_csr_tb
     logic             cpl_err_clear;
   } strobes_t;
 
-  logic [47:0] ring_base [RINGS];
-  logic [ 3:0] ring_size [RINGS];
-  logic        ring_enable[RINGS];
-  logic        ring_bad_db[RINGS];
-  logic [15:0] ring_prod [RINGS];
+  logic [47:0] ring_base    [RINGS];
+  logic [ 3:0] ring_size    [RINGS];
+  logic        ring_enable  [RINGS];
+  logic        ring_bad_db  [RINGS];
+  logic [15:0] ring_prod    [RINGS];
   logic [47:0] cpl_base;
   logic [ 3:0] cpl_size;
   logic [15:0] cpl_cons;
@@ -248,7 +248,7 @@ module ptd_csr_tb
     end
 
     locked = ring_enable[0] || ring_enable[1] || regs.busy;
-    mask = 16'((32'd1 << cpl_size) - 1);
+    mask   = 16'((32'd1 << cpl_size) - 1);
     unique case (offset)
       12'h060:
       if (!locked) begin
@@ -269,8 +269,11 @@ module ptd_csr_tb
         want.cpl_reset = 1'b1;
       end
       12'h074:
+      // Verible splits the index_fits call at its parentheses
+      // verilog_format: off
       if (index_fits(merged[15:0], cpl_size) &&
           ((merged[15:0] - cpl_cons) & mask) <= ((regs.cpl_prod - cpl_cons) & mask)) begin
+      // verilog_format: on
         cpl_cons = merged[15:0];
         want.cpl_cons_write = 1'b1;
       end
@@ -301,21 +304,31 @@ module ptd_csr_tb
     for (int r = 0; r < RINGS; r++) begin
       if (regs.ring_base[r] !== ring_base[r] || regs.ring_size[r] !== ring_size[r] ||
           regs.ring_enable[r] !== ring_enable[r] || regs.ring_prod[r] !== ring_prod[r]) begin
+        // Verible splits this message call at its parentheses
+        // verilog_format: off
         fail($sformatf("%s: ring %0d base %h size %0d enable %0d prod %0d, expected %h %0d %0d %0d",
                        when, r, regs.ring_base[r], regs.ring_size[r], regs.ring_enable[r],
                        regs.ring_prod[r], ring_base[r], ring_size[r], ring_enable[r],
                        ring_prod[r]));
+        // verilog_format: on
       end
     end
-    if (regs.cpl_base !== cpl_base || regs.cpl_size !== cpl_size || regs.cpl_cons !== cpl_cons) begin
+    if (regs.cpl_base !== cpl_base || regs.cpl_size !== cpl_size ||
+        regs.cpl_cons !== cpl_cons) begin
+      // Verible splits this message call at its parentheses
+      // verilog_format: off
       fail($sformatf("%s: completion ring base %h size %0d cons %0d, expected %h %0d %0d", when,
                      regs.cpl_base, regs.cpl_size, regs.cpl_cons, cpl_base, cpl_size, cpl_cons));
+      // verilog_format: on
     end
     if (regs.irq_mask !== irq_mask || regs.coal_count !== coal_count ||
         regs.coal_timeout !== coal_timeout) begin
+      // Verible splits this message call at its parentheses
+      // verilog_format: off
       fail($sformatf("%s: mask %h count %0d timeout %0d, expected %h %0d %0d", when,
                      regs.irq_mask, regs.coal_count, regs.coal_timeout, irq_mask, coal_count,
                      coal_timeout));
+      // verilog_format: on
     end
   endtask
 
@@ -325,13 +338,13 @@ module ptd_csr_tb
       regs.ring_cons[r]   = 16'($urandom);
       regs.ring_active[r] = ($urandom_range(99, 0) < 30);
     end
-    regs.cpl_prod      = ($urandom_range(1, 0) == 0) ? 16'($urandom) :
+    regs.cpl_prod = ($urandom_range(1, 0) == 0) ? 16'($urandom) :
         16'($urandom_range(int'((32'd1 << cpl_size) - 1), 0));
-    regs.irq_status    = 4'($urandom);
+    regs.irq_status = 4'($urandom);
     regs.cpl_err_valid = 1'($urandom);
-    regs.cpl_err_resp  = 2'($urandom);
+    regs.cpl_err_resp = 2'($urandom);
     regs.cpl_err_index = 16'($urandom);
-    regs.busy          = ($urandom_range(99, 0) < 30);
+    regs.busy = ($urandom_range(99, 0) < 30);
   endtask
 
   task automatic clear_inputs();
@@ -405,16 +418,19 @@ module ptd_csr_tb
   // job queue sees its strobes in the cycle before.
   task automatic reg_write(input logic [11:0] offset, input logic [31:0] data,
                            input logic [3:0] strb, input bit together = 1'b0);
-    longint unsigned aw_at;
-    longint unsigned w_at;
-    longint unsigned later;
-    int              aw_delay;
-    int              w_delay;
-    strobes_t        want;
-    strobes_t        previous;
-    logic      [1:0] want_resp;
+    longint unsigned       aw_at;
+    longint unsigned       w_at;
+    longint unsigned       later;
+    int                    aw_delay;
+    int                    w_delay;
+    strobes_t              want;
+    strobes_t              previous;
+    logic            [1:0] want_resp;
 
+    // Verible splits the $urandom_range call of a block header
+    // verilog_format: off
     unique case (together ? 0 : $urandom_range(2, 0))
+    // verilog_format: on
       0: begin
         aw_delay = 0;
         w_delay  = 0;
@@ -445,18 +461,27 @@ module ptd_csr_tb
       @(negedge clk);
     end
     if (cycle != later + 2) begin
+      // Verible splits this message call at its parentheses
+      // verilog_format: off
       fail($sformatf("write of %h: BVALID in cycle %0d, handshakes end in %0d", offset, cycle,
                      later));
+      // verilog_format: on
     end
     want_resp = write_model(offset, data, strb, want);
     if (previous != want) begin
+      // Verible splits this message call at its parentheses
+      // verilog_format: off
       fail($sformatf("write of %h data %h strobes %b: job-queue strobes %b, expected %b", offset,
                      data, strb, previous, want));
+      // verilog_format: on
     end
     if (strobes_now() != '0) fail($sformatf("write of %h: strobe held into BVALID", offset));
     check_outputs($sformatf("write of %h data %h strobes %b", offset, data, strb));
 
+    // Verible splits the $urandom_range call of a block header
+    // verilog_format: off
     repeat ($urandom_range(2, 0)) begin
+    // verilog_format: on
       @(negedge clk);
       if (!bvalid) fail("BVALID dropped before BREADY");
     end
@@ -500,8 +525,8 @@ module ptd_csr_tb
     repeat ($urandom_range(2, 0)) @(negedge clk);
     rready = 1'b1;
     if (rdata !== want || rresp !== want_resp) begin
-      fail($sformatf("read of %h: %h resp %0d, expected %h resp %0d", offset, rdata, rresp, want,
-                     want_resp));
+      fail($sformatf(
+           "read of %h: %h resp %0d, expected %h resp %0d", offset, rdata, rresp, want, want_resp));
     end
     @(negedge clk);
     rready = 1'b0;
@@ -547,7 +572,7 @@ module ptd_csr_tb
   // ===========================================================================
   function automatic logic [11:0] pick_offset();
     logic [11:0] offset;
-    if ($urandom_range(9, 0) != 0) return mapped[$urandom_range(mapped.size() - 1, 0)];
+    if ($urandom_range(9, 0) != 0) return mapped[$urandom_range(mapped.size()-1, 0)];
     do offset = 12'($urandom) & 12'hFFC; while (offset inside {mapped});
     return offset;
   endfunction
@@ -596,8 +621,11 @@ module ptd_csr_tb
     arprot     = '0;
     rready     = 1'b0;
     clear_inputs();
+    // Verible puts each offset of the list on a line of its own
+    // verilog_format: off
     mapped = '{12'h000, 12'h004, 12'h008, 12'h00C, 12'h060, 12'h064, 12'h068, 12'h070, 12'h074,
                12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h094};
+    // verilog_format: on
     for (int r = 0; r < RINGS; r++) begin
       for (int field = 0; field < 6; field++) mapped.push_back(ring_reg(r, 12'(4 * field)));
     end
