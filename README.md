@@ -49,7 +49,7 @@ above the half hour that CI aims at. 181 of the 182 top-level runs pass and
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build, on the build with the four options left out and on the testbench. Waivers are in `rtl/lint/ptd_lint.vlt` and `dv/tb/ptd_tb_lint.vlt`, each with its reason. The RTL must also match Verible's formatting with `rtl/lint/verible_format.flags` (`make format-check`). |
+| `make lint` | Verilator `-Wall` and slang on the default build, on the build with the four options left out and on the testbench. Waivers are in `rtl/lint/ptd_lint.vlt` and `dv/tb/ptd_tb_lint.vlt`, each with its reason. The RTL and the testbench, unit, coverage and gate-level sources under `dv/` must also match Verible's formatting with `rtl/lint/verible_format.flags` (`make format-check`). A statement that Verible leaves as written, because it does not fit on a line, must have Verible's spacing between its tokens, and no line may pass 100 columns unless it holds only a comment or a string literal. |
 | `make test` | Unit tests and top-level tests in parallel, including frames 0 to 23 of the sampled frames. A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the run. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
 | `make coverage` | The line, branch and cover-point report of the coverage runs against `doc/test_plan.rst`. It fails on missing run data, an unparsed line, a point not hit or a figure under 90 %. |
@@ -294,9 +294,12 @@ ptd_enc_output_flat       FAIL no kept reports
     not model that a CPL_BASE or CPL_SIZE write is ignored while STATUS.BUSY
     is set. The runs wait for BUSY to clear before such writes, and a run
     that wrote them while busy would fail against the models.
-  - `make format-check` covers `rtl/` only, and it does not check the
-    spacing inside a statement that Verible would wrap. Some testbench files
-    are not in Verible's format.
+  - `make format-check` does not yet read `formal/`, `dv/tb/ptd_tb_tests.sv`,
+    `dv/tb/ptd_tb_driver.sv` or `dv/tb/ptd_irq_checker.sv`. Of these,
+    `ptd_tb_tests.sv` and two proof harnesses are not in Verible's format.
+    In a statement that Verible leaves as written, the line breaks and the
+    indentation of the continuation lines are not checked, because Verible
+    gives no layout of its own for them with `--try_wrap_long_lines` off.
   - slang rejects the proof harnesses in `formal/`, which drive a register
     from an `initial` block and an `always_ff` block, so `make lint` does not
     read them. The proofs elaborate and pass in Yosys.
