@@ -143,7 +143,7 @@ module ptd_jq_cpl_formal
   logic                                idle;
 
   // The register file commits one write per cycle
-  assign cpl_take      = (calm || (cpl_consume && !cpl_config && !err_clear)) &&
+  assign cpl_take = (calm || (cpl_consume && !cpl_config && !err_clear)) &&
       cpl_cons != slot_t'(cpl_prod);
   assign cpl_reset = !calm && cpl_config && !cpl_consume && !err_clear && idle;
   assign cpl_err_clear = (calm || (err_clear && !cpl_config && !cpl_consume)) && cpl_err_valid;
@@ -205,7 +205,7 @@ module ptd_jq_cpl_formal
   assign cpl_wr.data_ready = wr_open[wr_fill] && !wr_filled[wr_fill] && (calm || cpl_data_ready);
   assign cpl_wr.rsp_valid = wr_open[wr_head] && wr_filled[wr_head] && (calm || cpl_rsp_valid);
   assign cpl_wr.rsp_err = !calm && cpl_rsp_err;
-  assign cpl_wr.rsp_resp   = cpl_wr.rsp_err ? (cpl_rsp_slverr ? RESP_SLVERR : RESP_DECERR)
+  assign cpl_wr.rsp_resp = cpl_wr.rsp_err ? (cpl_rsp_slverr ? RESP_SLVERR : RESP_DECERR)
                                             : RESP_OKAY;
   assign wr_push = cpl_wr.req_valid && cpl_wr.req_ready;
   assign wr_data = cpl_wr.data_valid && cpl_wr.data_ready;

@@ -129,7 +129,7 @@ module ptd_jq_formal
       cons[ring] = slot_t'(regs.ring_cons[ring]);
       room[ring] = ring_mask[ring] - ((prod[ring] - cons[ring]) & ring_mask[ring]);
       ring_reset[ring] = write_one && ring_config[ring] && !enable[ring] && !regs.ring_active[ring];
-      ring_call[ring]  = write_one && doorbell[ring] && doorbell_step[ring] != '0 &&
+      ring_call[ring] = write_one && doorbell[ring] && doorbell_step[ring] != '0 &&
           doorbell_step[ring] <= room[ring];
     end
   end
@@ -244,7 +244,7 @@ module ptd_jq_formal
   assign desc_rd.req_ready = !rd_open[rd_tail] && (calm || desc_req_ready);
   assign desc_rd.data_valid = rd_open[rd_head] && (calm || desc_data_valid);
   assign desc_rd.data_err = desc_rd.data_valid && rd_fail;
-  assign desc_rd.data_resp  = desc_rd.data_err ? (desc_data_slverr ? RESP_SLVERR : RESP_DECERR)
+  assign desc_rd.data_resp = desc_rd.data_err ? (desc_data_slverr ? RESP_SLVERR : RESP_DECERR)
                                                : RESP_OKAY;
   assign desc_rd.data_last = rd_fail || rd_beat == rd_beats[rd_head] - 1'b1;
   assign desc_rd.data_bytes = rd_fail ? '0 : (BEAT_OFS_W + 1)'(BEAT_BYTES);
@@ -256,7 +256,7 @@ module ptd_jq_formal
   assign req_ring = desc_rd.req_addr[ENC_BIT];
   assign req_first = desc_rd.req_addr[SLOT_LSB+:RING_LOG];
   assign req_count = slot_t'(desc_rd.req_len >> DESC_ALIGN_W);
-  assign req_base  = desc_rd.req_addr[ADDR_W-1:SLOT_LSB+RING_LOG] ==
+  assign req_base = desc_rd.req_addr[ADDR_W-1:SLOT_LSB+RING_LOG] ==
       (req_ring ? ENC_BASE[ADDR_W-1:SLOT_LSB+RING_LOG] : DEC_BASE[ADDR_W-1:SLOT_LSB+RING_LOG]);
   assign beat_slot = (rd_first[rd_head] + slot_t'(rd_beat >> 2)) & ring_mask[rd_ring[rd_head]];
   assign beat_tag = tag_of(
