@@ -20,9 +20,17 @@ module ptd_tb_tests
   localparam longint unsigned CPL_RING = 64'h0000_0042_0800_0000;
   localparam longint unsigned HEAP = 64'h0000_0000_2000_0000;
 
-  // Cycles allowed from the event behind a status bit to irq, since the
-  // cycle in which a register write or a record takes effect is not fixed
+  // Cycles allowed for irq to follow a register write, counted from the
+  // return of the write task
   localparam int unsigned IRQ_SLACK = 4;
+
+  // Cycles to irq from a completion write response whose first record sets
+  // a cause, from a failed one, from the handshake of an IRQ_MASK write and
+  // from that of a CPL_CONS write that restarts the age (plus COAL_TIMEOUT)
+  localparam int unsigned IRQ_AFTER_RESPONSE = 6;
+  localparam int unsigned IRQ_AFTER_FAILED = 5;
+  localparam int unsigned IRQ_AFTER_MASK = 3;
+  localparam int unsigned IRQ_AFTER_ACK = 4;
 
   localparam longint unsigned JOB_TIMEOUT = 64'd4_000_000;
 
@@ -1078,17 +1086,19 @@ module ptd_tb_tests
     u_drv.reg_write(R_IRQ_MASK, mask);
   endtask
 
-  // Checks that irq rises within the slack of a reference cycle
-  task automatic expect_irq_by(input longint unsigned reference, input int unsigned slack,
-                               input string what);
-    u_irq.wait_level(1'b1, 4 * slack + 64, what);
-    if (u_irq.last_rise > reference + slack) begin
+  // Checks that irq rises exactly the given cycles after a reference cycle.
+  // The edge after the rise is waited for, so the monitor has logged it.
+  task automatic expect_irq_at(input longint unsigned reference, input int unsigned latency,
+                               input int unsigned timeout, input string what);
+    u_irq.wait_level(1'b1, timeout, what);
+    @(posedge clk);
+    if (u_irq.last_rise != reference + latency) begin
       fail($sformatf(
-           "%s: irq rose %0d cycles after cycle %0d, limit %0d",
+           "%s: irq rose %0d cycles after cycle %0d, expected %0d",
            what,
-           u_irq.last_rise - reference,
+           longint'(u_irq.last_rise) - longint'(reference),
            reference,
-           slack
+           latency
            ));
     end
   endtask
@@ -1113,7 +1123,7 @@ module ptd_tb_tests
     u_drv.doorbell(0);
     wait_cpl_writes(3, JOB_TIMEOUT);
     written = u_mem.last_b_cycle[WID_CPL];
-    expect_irq_by(written, IRQ_SLACK + 2, "count reached");
+    expect_irq_at(written, IRQ_AFTER_RESPONSE, 64, "count reached");
     u_irq.hold(1'b1, "COUNT set while P >= COAL_COUNT");
 
     // Clearing while the condition holds has no effect
@@ -1140,7 +1150,7 @@ module ptd_tb_tests
     expect_field(R_IRQ_STATUS, IRQ_COUNT, IRQ_COUNT, "COUNT while masked");
     u_irq.expect_steady(1'b0, 50, "COUNT masked");
     u_drv.reg_write(R_IRQ_MASK, IRQ_COUNT);
-    expect_irq_by(u_axil.accept_cycle, IRQ_SLACK, "mask set");
+    expect_irq_at(u_axil.accept_cycle, IRQ_AFTER_MASK, 64, "mask set");
 
     // A count of zero disables the cause
     u_drv.wait_records(6, JOB_TIMEOUT);
@@ -1171,13 +1181,7 @@ module ptd_tb_tests
     u_drv.doorbell(0);
     wait_cpl_writes(1, JOB_TIMEOUT);
     written = u_mem.last_b_cycle[WID_CPL];
-    u_irq.wait_level(1'b1, 2 * TIMEOUT, "timer expiry");
-    if (u_irq.last_rise < written + TIMEOUT - IRQ_SLACK ||
-        u_irq.last_rise > written + TIMEOUT + IRQ_SLACK + 2) begin
-      fail($sformatf(
-           "timer irq %0d cycles after the record, timeout %0d", u_irq.last_rise - written, TIMEOUT
-           ));
-    end
+    expect_irq_at(written, TIMEOUT + IRQ_AFTER_RESPONSE, 2 * TIMEOUT, "timer expiry");
 
     // A second record does not restart the age
     void'(post_plain(0, 32'h71_0001));
@@ -1193,12 +1197,7 @@ module ptd_tb_tests
     acked = u_axil.accept_cycle;
     u_drv.reg_write(R_IRQ_STATUS, IRQ_TIMER);
     u_irq.wait_level(1'b0, IRQ_SLACK, "TIMER cleared after CPL_CONS");
-    u_irq.wait_level(1'b1, 2 * TIMEOUT, "timer expiry after CPL_CONS");
-    if (u_irq.last_rise < acked + TIMEOUT - IRQ_SLACK ||
-        u_irq.last_rise > acked + TIMEOUT + IRQ_SLACK + 2) begin
-      fail($sformatf(
-           "timer irq %0d cycles after CPL_CONS, timeout %0d", u_irq.last_rise - acked, TIMEOUT));
-    end
+    expect_irq_at(acked, TIMEOUT + IRQ_AFTER_ACK, 2 * TIMEOUT, "timer expiry after CPL_CONS");
 
     // Nothing pending, nothing ages
     u_drv.wait_records(2, JOB_TIMEOUT);
@@ -1229,7 +1228,7 @@ module ptd_tb_tests
     u_drv.doorbell(0);
     wait_cpl_writes(2, JOB_TIMEOUT);
     written = u_mem.last_b_cycle[WID_CPL];
-    expect_irq_by(written, IRQ_SLACK + 2, "error record");
+    expect_irq_at(written, IRQ_AFTER_RESPONSE, 64, "error record");
     u_drv.wait_prod(3, JOB_TIMEOUT);
     u_drv.wait_records(3, JOB_TIMEOUT);
     u_drv.reg_write(R_CPL_CONS, 32'h1);
@@ -1314,7 +1313,7 @@ module ptd_tb_tests
     wait_cpl_writes(1, JOB_TIMEOUT);
     failed_at = u_mem.last_b_cycle[WID_CPL];
     if (u_mem.last_b_resp[WID_CPL] !== RESP_SLVERR) fail("first completion write not failed");
-    expect_irq_by(failed_at, IRQ_SLACK + 2, "completion write error");
+    expect_irq_at(failed_at, IRQ_AFTER_FAILED, 64, "completion write error");
     u_irq.hold(1'b1, "CPL_ERR.VALID set");
     expect_reg(R_CPL_ERR, 32'h21, "CPL_ERR after SLVERR");
     expect_reg(R_CPL_ERR_INDEX, 32'h0, "CPL_ERR_INDEX");

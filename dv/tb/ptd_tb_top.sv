@@ -349,6 +349,8 @@ module ptd_tb_top
   // ===========================================================================
   // Clock, cycle count and watchdog
   // ===========================================================================
+  // The count is written with a nonblocking assignment, so every process of
+  // an edge reads the same value, the number of edges before it.
   longint unsigned watchdog;
 
   initial begin
@@ -361,8 +363,8 @@ module ptd_tb_top
     void'($value$plusargs("watchdog=%d", watchdog));
     forever begin
       @(posedge clk);
-      cycle++;
-      if (cycle > watchdog) fail($sformatf("watchdog expired after %0d cycles", watchdog));
+      cycle <= cycle + 1;
+      if (cycle >= watchdog) fail($sformatf("watchdog expired after %0d cycles", watchdog));
     end
   end
 

@@ -285,11 +285,8 @@ ptd_enc_output_flat       FAIL no kept reports
     run at a time on an 8-core, 24 GB machine, beside nothing else that is
     large.
 * The testbench weaknesses below are known and not fixed.
-  - The shared `cycle` count of the top-level testbench is incremented in a
-    process of its own, so another process of the same edge can read it
-    before or after the increment. Older timing checks allow a few cycles of
-    slack partly for this. The completion and interrupt runs of section 1.2
-    of `doc/test_plan.rst` keep a count of their own.
+  - The write-order, BUSY and interrupt runs of section 1.2 of
+    `doc/test_plan.rst` keep port logs and cycle counts of their own.
   - The software model of register writes and the interrupt reference do
     not model that a CPL_BASE or CPL_SIZE write is ignored while STATUS.BUSY
     is set. The runs wait for BUSY to clear before such writes, and a run
