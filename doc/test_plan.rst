@@ -131,7 +131,12 @@ response and a register write from the first cycle of its BVALID. The
 interrupt runs compare the cycles of ``irq`` edges with those of completion
 write responses and register write handshakes, all sampled at the edge the
 interrupt reference (``+irq_ref``) samples, and run under that reference as
-well. The runs and the rules they check are listed below.
+well. The software model and the interrupt reference take STATUS.BUSY for
+completion ring writes from the ports. A descriptor counts from the first
+cycle of its read's ARVALID until CPL_PROD passes its record, and a run that
+writes CPL_BASE or CPL_SIZE with both rings disabled after a failed
+descriptor read fails, because discarded descriptors are not counted. The
+runs and the rules they check are listed below.
 
 ==================================  =======  ==================================================
 Runs                                Section  Rule and check
@@ -203,6 +208,13 @@ Runs                                Section  Rule and check
                                              restart the ring at slot 0 with phase 1. A
                                              CPL_SIZE of 0 restarts nothing, and a rewritten
                                              DEC_SIZE restarts the descriptor reads at slot 0.
+``cpl_base_busy`` and               3.3      Jobs of both rings are held behind slow writes
+``cpl_base_busy_min``                        with both rings disabled. CPL_BASE_LO,
+                                             CPL_BASE_HI and CPL_SIZE written while BUSY is
+                                             set keep their values, CPL_PROD is not
+                                             restarted and the records land in the old ring.
+                                             The same writes with BUSY clear move and resize
+                                             the ring.
 ``cpl_cons_ignored`` and            3.3, 6   CPL_CONS writes of the ring size or more, ahead of
 ``cpl_cons_ignored_min``                     CPL_PROD or backward keep CPL_CONS, and irq
                                              still rises exactly COAL_TIMEOUT + 6 cycles after

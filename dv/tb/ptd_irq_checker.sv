@@ -35,6 +35,14 @@ module ptd_irq_checker
     input logic              m_axi_bready,
     input logic [  ID_W-1:0] m_axi_bid,
     input logic [       1:0] m_axi_bresp,
+    input logic              m_axi_arvalid,
+    input logic              m_axi_arready,
+    input logic [  ID_W-1:0] m_axi_arid,
+    input logic [       7:0] m_axi_arlen,
+    input logic              m_axi_rvalid,
+    input logic              m_axi_rready,
+    input logic [  ID_W-1:0] m_axi_rid,
+    input logic [       1:0] m_axi_rresp,
     input logic              irq
 );
 
@@ -43,7 +51,6 @@ module ptd_irq_checker
   // sampled at a rising edge.
   localparam int unsigned RESPONSE_LATENCY = 4;
   localparam int unsigned RESPONSE_SPACING = 2;
-  localparam int unsigned WRITE_LATENCY = 2;
   localparam int unsigned AGE_MAX = (1 << 24) - 1;
   localparam int unsigned MAX_SLOTS = 1 << 15;
   localparam int unsigned STATUS_BYTE = 4;
@@ -85,7 +92,6 @@ module ptd_irq_checker
 
   bit                     enabled;
   bit                     trace;
-  longint unsigned        now;
 
   // ===========================================================================
   // Reference state of the current cycle
@@ -126,6 +132,24 @@ module ptd_irq_checker
   reg_half_t              w_halves         [        $];
   reg_write_t             reg_writes       [        $];
   reg_read_t              reg_reads        [        $];
+
+  // STATUS.BUSY of each cycle, as far as it decides a CPL_BASE or CPL_SIZE
+  // write. The span of a descriptor runs from the first cycle of its read's
+  // ARVALID to the cycle in which CPL_PROD passes its record.
+  localparam int unsigned DESC_BEATS = DESC_BYTES / BEAT_BYTES;
+
+  typedef struct packed {
+    logic [63:0] cycle;
+    logic        busy;
+    logic        known;
+  } busy_edge_t;
+
+  int unsigned            span;
+  bit                     fetch_waiting;
+  bit                     busy;
+  bit                     busy_known;
+  busy_edge_t             busy_edges       [        $];
+  int unsigned            busy_ignored;
 
   // A mismatch of the line is reported some cycles later, with the edges
   // that followed it, so the report shows by how much the port was off
@@ -205,6 +229,11 @@ module ptd_irq_checker
     w_halves.delete();
     reg_writes.delete();
     reg_reads.delete();
+    span          = 0;
+    fetch_waiting = 1'b0;
+    busy          = 1'b0;
+    busy_known    = 1'b1;
+    log_busy();
     restart_ring();
   endfunction
 
@@ -220,12 +249,70 @@ module ptd_irq_checker
     foreach (slot_error[i]) slot_error[i] = 1'b0;
   endfunction
 
+  // A port event that the reference cannot follow fails a run under the
+  // check. Without it the reference only keeps STATUS.BUSY for the software
+  // model, which fails when it asks for a cycle after such an event.
+  function automatic void mismatch(input string text);
+    if (enabled) fail(text);
+    busy_known = 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // STATUS.BUSY
+  // ===========================================================================
+  function automatic void log_busy();
+    if (busy_edges.size() != 0 && busy_edges[$].busy == busy && busy_edges[$].known == busy_known)
+      return;
+    busy_edges.push_back('{cycle: cycle, busy: busy, known: busy_known});
+  endfunction
+
+  // Descriptors enter the span in the first cycle of their read's ARVALID.
+  // A failed descriptor beat discards and reads again descriptors that the
+  // count cannot see, so the value is unknown from then until reset.
+  function automatic void take_fetch();
+    bit desc_valid = m_axi_arvalid && m_axi_arid == ID_W'(RID_DESC);
+    if (desc_valid && !fetch_waiting) span += (int'(m_axi_arlen) + 1) / DESC_BEATS;
+    fetch_waiting = desc_valid && !m_axi_arready;
+    if (m_axi_rvalid && m_axi_rready && m_axi_rid == ID_W'(RID_DESC) && m_axi_rresp != RESP_OKAY)
+      busy_known = 1'b0;
+    busy = span != 0;
+    log_busy();
+  endfunction
+
+  // STATUS.BUSY in a cycle the reference has stepped through
+  function automatic bit busy_at(input longint unsigned when);
+    busy_edge_t edge_at = '0;
+    if (when >= cycle) fail($sformatf("STATUS.BUSY of cycle %0d asked in cycle %0d", when, cycle));
+    foreach (busy_edges[i]) begin
+      if (busy_edges[i].cycle > when) break;
+      edge_at = busy_edges[i];
+    end
+    if (!edge_at.known) begin
+      fail($sformatf(
+           "STATUS.BUSY of cycle %0d unknown to the reference after a failed descriptor read", when));
+    end
+    return edge_at.busy;
+  endfunction
+
   // ===========================================================================
   // Register writes, in the cycle they take effect
   // ===========================================================================
-  // A BASE or SIZE write of the completion ring is also ignored while
-  // STATUS.BUSY is set. The runs under this check set the ring up before they
-  // enable a descriptor ring, so only ENABLE is followed here.
+  // A BASE or SIZE write of the completion ring is ignored while either ring
+  // is enabled or STATUS.BUSY is set
+  function automatic bit cpl_setup_open(input logic [11:0] addr);
+    if (ring_enable[0] || ring_enable[1]) return 1'b0;
+    if (!busy_known) begin
+      if (enabled) fail($sformatf("write of %03h after a failed descriptor read, with STATUS.BUSY unknown", addr));
+      return 1'b1;
+    end
+    if (busy) begin
+      busy_ignored++;
+      if (trace) note($sformatf("irq ref: write of %03h ignored while busy", addr));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void apply_write(input logic [11:0] addr, input logic [31:0] data,
                                       input logic [3:0] strb, inout logic [2:0] clear,
                                       inout bit cons_written);
@@ -257,14 +344,14 @@ module ptd_irq_checker
         end
       end
       R_CPL_BASE_LO: begin
-        if (!ring_enable[0] && !ring_enable[1]) begin
+        if (cpl_setup_open(addr)) begin
           value    = merge(cpl_base[31:0], data, strb) & 32'hFFFF_FFE0;
           cpl_base = {cpl_base[63:32], value};
           restart_ring();
         end
       end
       R_CPL_BASE_HI: begin
-        if (!ring_enable[0] && !ring_enable[1]) begin
+        if (cpl_setup_open(addr)) begin
           value    = merge({16'd0, cpl_base[47:32]}, data, strb) & 32'hFFFF;
           cpl_base = {16'd0, value[15:0], cpl_base[31:0]};
           restart_ring();
@@ -272,7 +359,7 @@ module ptd_irq_checker
       end
       R_CPL_SIZE: begin
         value = merge(32'(cpl_log2), data, strb) & 32'hF;
-        if (!ring_enable[0] && !ring_enable[1] && value != 0) begin
+        if (value != 0 && cpl_setup_open(addr)) begin
           cpl_log2 = value;
           restart_ring();
         end
@@ -288,7 +375,7 @@ module ptd_irq_checker
     longint unsigned offset = addr - cpl_base;
     int unsigned     slot = int'(offset / CPL_BYTES);
     if (addr < cpl_base || offset % CPL_BYTES != 0 || slot + beats > cpl_size()) begin
-      fail($sformatf(
+      mismatch($sformatf(
            "completion write at %012h, %0d beats, outside the ring of %0d at %012h",
            addr,
            beats,
@@ -297,7 +384,7 @@ module ptd_irq_checker
            ));
     end
     if (write_failed || stale != 0) begin
-      fail($sformatf(
+      mismatch($sformatf(
            "completion write at slot %0d issued after a failed write, %0d %s",
            slot,
            stale,
@@ -305,7 +392,7 @@ module ptd_irq_checker
            ));
     end
     if (beats > WRITE_RECORDS || addr % PAGE_BYTES + longint'(beats) * CPL_BYTES > PAGE_BYTES) begin
-      fail($sformatf(
+      mismatch($sformatf(
            "completion write at %012h of %0d records, not one write of section 4.3", addr, beats));
     end
     cpl_writes.push_back('{slot: slot, count: beats});
@@ -319,7 +406,7 @@ module ptd_irq_checker
   // failed ones included. Records pass one per cycle in slot order.
   function automatic void take_response(input logic [1:0] resp);
     cpl_write_t      write;
-    longint unsigned taken = now;
+    longint unsigned taken = cycle;
     longint unsigned due;
     if (response_seen && taken < response_cycle + RESPONSE_SPACING) begin
       taken = response_cycle + RESPONSE_SPACING;
@@ -327,8 +414,11 @@ module ptd_irq_checker
     response_seen  = 1'b1;
     response_cycle = taken;
     if (trace)
-      note($sformatf("irq ref: response %s, taken %0d cycles later", resp_name(resp), taken - now));
-    if (cpl_writes.size() == 0) fail("completion write response without a write");
+      note($sformatf("irq ref: response %s, taken %0d cycles later", resp_name(resp), taken - cycle));
+    if (cpl_writes.size() == 0) begin
+      mismatch("completion write response without a write");
+      return;
+    end
     write = cpl_writes.pop_front();
 
     // Responses to writes issued before a failure change nothing
@@ -337,7 +427,7 @@ module ptd_irq_checker
       return;
     end
     if (write.slot != prod_answered) begin
-      fail($sformatf(
+      mismatch($sformatf(
            "completion write at slot %0d answered with CPL_PROD at %0d", write.slot, prod_answered
            ));
     end
@@ -364,6 +454,8 @@ module ptd_irq_checker
       errors_pending++;
     end
     prod = (prod + 1) % cpl_size();
+    if (span == 0) mismatch($sformatf("record %0d passed with no descriptor in the span", slot));
+    else span--;
     if (trace) note($sformatf("irq ref: record %0d passed, %s", slot, state_text()));
   endfunction
 
@@ -378,13 +470,14 @@ module ptd_irq_checker
     reg_half_t       w_half;
 
     // CPL_PROD, register writes and CPL_ERR.VALID of this cycle
-    while (passes.size() != 0 && passes[0].due <= now) begin
-      if (passes[0].due < now) fail("record pass skipped by the reference");
+    while (passes.size() != 0 && passes[0].due <= cycle) begin
+      if (passes[0].due < cycle) mismatch("record pass skipped by the reference");
       pass_record(passes[0].slot);
       void'(passes.pop_front());
     end
-    while (reg_writes.size() != 0 && reg_writes[0].due <= now) begin
-      if (!s_axil_bvalid) fail("register write took effect without its write response");
+    take_fetch();
+    while (reg_writes.size() != 0 && reg_writes[0].due <= cycle) begin
+      if (!s_axil_bvalid) mismatch("register write took effect without its write response");
       apply_write(reg_writes[0].addr, reg_writes[0].data, reg_writes[0].strb, clear, cons_written);
       if (trace) begin
         note($sformatf(
@@ -396,7 +489,7 @@ module ptd_irq_checker
       end
       void'(reg_writes.pop_front());
     end
-    while (error_sets.size() != 0 && error_sets[0] <= now) begin
+    while (error_sets.size() != 0 && error_sets[0] <= cycle) begin
       cpl_valid = 1'b1;
       void'(error_sets.pop_front());
     end
@@ -420,24 +513,25 @@ module ptd_irq_checker
 
     // Register reads return the value of their address cycle
     if (s_axil_rvalid && s_axil_rready && reg_reads.size() != 0) begin
-      check_read(reg_reads.pop_front());
+      if (enabled) check_read(reg_reads.pop_front());
+      else void'(reg_reads.pop_front());
     end
     if (s_axil_arvalid && s_axil_arready) begin
       reg_reads.push_back('{addr: s_axil_araddr, status: status, prod: 32'(prod)});
     end
 
-    // Register writes take effect WRITE_LATENCY cycles after both halves
+    // Register writes take effect WRITE_EFFECT cycles after both halves
     if (s_axil_awvalid && s_axil_awready) begin
-      aw_halves.push_back('{cycle: now, addr: s_axil_awaddr, data: '0, strb: '0});
+      aw_halves.push_back('{cycle: cycle, addr: s_axil_awaddr, data: '0, strb: '0});
     end
     if (s_axil_wvalid && s_axil_wready) begin
-      w_halves.push_back('{cycle: now, addr: '0, data: s_axil_wdata, strb: s_axil_wstrb});
+      w_halves.push_back('{cycle: cycle, addr: '0, data: s_axil_wdata, strb: s_axil_wstrb});
     end
     while (aw_halves.size() != 0 && w_halves.size() != 0) begin
       aw_half = aw_halves.pop_front();
       w_half  = w_halves.pop_front();
       reg_writes.push_back(
-          '{due: (aw_half.cycle > w_half.cycle ? aw_half.cycle : w_half.cycle) + WRITE_LATENCY,
+          '{due: (aw_half.cycle > w_half.cycle ? aw_half.cycle : w_half.cycle) + WRITE_EFFECT,
           addr: aw_half.addr, data: w_half.data, strb: w_half.strb});
     end
 
@@ -450,7 +544,6 @@ module ptd_irq_checker
     irq_expected     = |(status & irq_mask);
     pending_before   = pending();
     condition_before = condition;
-    now++;
   endfunction
 
   // ===========================================================================
@@ -506,7 +599,7 @@ module ptd_irq_checker
   initial begin
     enabled        = $test$plusargs("irq_ref");
     trace          = $test$plusargs("irq_trace");
-    now            = 0;
+    busy_ignored   = 0;
     timer_sets     = 0;
     irq_rises      = 0;
     status_reads   = 0;
@@ -519,19 +612,16 @@ module ptd_irq_checker
     ref_rise_cycle = 0;
     ref_fall_cycle = 0;
     reset_state();
-    if (enabled) begin
-      forever begin
-        @(posedge clk);
-        if (!rst_n) begin
-          reset_state();
-          irq_seen   = 1'b0;
-          irq_before = 1'b0;
-          now++;
-          continue;
-        end
-        check_line();
-        step();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        reset_state();
+        irq_seen   = 1'b0;
+        irq_before = 1'b0;
+        continue;
       end
+      if (enabled) check_line();
+      step();
     end
   end
 
@@ -544,13 +634,14 @@ module ptd_irq_checker
     if (!enabled) return;
     if (report_due) fail(report_text);
     note($sformatf(
-         "interrupt reference: TIMER set %0d times, irq rose %0d times, %0d IRQ_STATUS reads (%0d with TIMER), %0d CPL_PROD reads, %0d records passed",
+         "interrupt reference: TIMER set %0d times, irq rose %0d times, %0d IRQ_STATUS reads (%0d with TIMER), %0d CPL_PROD reads, %0d records passed, %0d completion ring writes ignored while busy",
          timer_sets,
          irq_rises,
          status_reads,
          timer_reads,
          prod_reads,
-         records_passed
+         records_passed,
+         busy_ignored
          ));
     void'($value$plusargs("min_timer_sets=%d", least));
     if (timer_sets < least) begin

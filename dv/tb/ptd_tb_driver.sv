@@ -2,7 +2,8 @@
 // ptd_tb_driver.sv : software model of rings and completion checks
 // =============================================================================
 
-// Sibling instances u_axil and u_mem are reached by upward name lookup.
+// Sibling instances u_axil, u_mem and u_irq_check are reached by upward name
+// lookup.
 module ptd_tb_driver
   import ptd_tb_pkg::*;
 (
@@ -76,8 +77,21 @@ module ptd_tb_driver
   // Register access with a mirror of the ring set-up
   // ===========================================================================
   task automatic reg_write(input logic [11:0] offset, input logic [31:0] value);
+    bit busy = 1'b0;
     u_axil.write_ok(offset, value);
-    observe_write(offset, value);
+    if (offset inside {R_CPL_BASE_LO, R_CPL_BASE_HI, R_CPL_SIZE} && !any_enabled()) begin
+      busy_at_effect(busy);
+    end
+    observe_write(offset, value, busy);
+  endtask
+
+  // STATUS.BUSY in the cycle in which the last write took effect, from the
+  // reference in the interrupt checker. The edge after that cycle is waited
+  // for, so the reference has stepped through it.
+  task automatic busy_at_effect(output bit busy);
+    longint unsigned effect = u_axil.accept_cycle + WRITE_EFFECT;
+    while (cycle <= effect) @(posedge clk);
+    busy = u_irq_check.busy_at(effect);
   endtask
 
   task automatic reg_read(input logic [11:0] offset, output logic [31:0] value);
@@ -88,8 +102,10 @@ module ptd_tb_driver
     return ring_enable[0] || ring_enable[1];
   endfunction
 
-  // Follows the set-up rules of the register section for writes that were accepted
-  function automatic void observe_write(input logic [11:0] offset, input logic [31:0] value);
+  // Follows the set-up rules of the register section for writes that were
+  // accepted. A completion ring write also needs STATUS.BUSY clear.
+  function automatic void observe_write(input logic [11:0] offset, input logic [31:0] value,
+                                        input bit busy);
     for (int r = 0; r < RINGS; r++) begin
       if (offset == ring_reg(r, OFS_BASE_LO) && !ring_enable[r]) begin
         ring_base[r] = {ring_base[r][63:32], value & 32'hFFFF_FF80};
@@ -116,7 +132,7 @@ module ptd_tb_driver
         end
       end
     end
-    if (!any_enabled()) begin
+    if (!any_enabled() && !busy) begin
       if (offset == R_CPL_BASE_LO) begin
         cpl_base = {cpl_base[63:32], value & 32'hFFFF_FFE0};
         restart_completion();

@@ -91,6 +91,10 @@ package ptd_tb_pkg;
   localparam logic [31:0] IRQ_CPL_WRITE = 32'h0000_0008;
   localparam logic [31:0] CPL_ERR_VALID = 32'h0000_0001;
 
+  // Cycles from the later of the AW and W handshakes of a register write to
+  // the cycle in which it takes effect, the first cycle of its BVALID
+  localparam int unsigned WRITE_EFFECT = 2;
+
   localparam logic [31:0] ID_VALUE = 32'h5054_4443;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 

@@ -3337,6 +3337,7 @@ module ptd_tb_tests
         "status_busy",
         "cpl_err_keep",
         "cpl_phase_restart",
+        "cpl_base_busy",
         "cpl_cons_ignored",
         "irq_coal_edges",
         "irq_mask_pending",
@@ -3617,7 +3618,6 @@ module ptd_tb_tests
   // reference samples, so the latencies of the interrupt section compare
   // exactly. The shared cycle count is not used here because its increment
   // races with the other processes of the same edge.
-  localparam int unsigned WRITE_EFFECT = 2;
   localparam int unsigned PROD_LATENCY = 4;
   localparam int unsigned PROBE_TIMEOUT = 1_000_000;
 
@@ -3848,6 +3848,78 @@ module ptd_tb_tests
       fail("old completion ring written after the move");
     end
     finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Completion ring writes while STATUS.BUSY is set
+  // ===========================================================================
+  // Slow data and record writes keep the jobs of both rings between their
+  // descriptor reads and CPL_PROD after both rings are disabled. CPL_BASE and
+  // CPL_SIZE written then keep their values, and the records land in the old
+  // ring. The same writes made with BUSY clear move and resize the ring.
+  task automatic test_cpl_base_busy();
+    localparam longint unsigned MOVED_CPL = CPL_RING + 64'h0000_0003_0000_2000;
+    localparam int unsigned MOVED_LOG2 = 3;
+    localparam int unsigned HELD_LATENCY = 1500;
+    localparam int unsigned FIRST_JOBS = 3;
+    localparam int unsigned SECOND_JOBS = 5;
+    int unsigned latency_min = u_mem.wr_latency_min;
+    int unsigned latency_max = u_mem.wr_latency_max;
+    record_t     record;
+
+    start_rings(4, 4, 4);
+    u_mem.mem.fill(MOVED_CPL, CPL_BYTES << MOVED_LOG2, 8'h00);
+
+    // Jobs held behind slow writes, both rings disabled
+    u_mem.wr_latency_min = HELD_LATENCY;
+    u_mem.wr_latency_max = HELD_LATENCY;
+    for (int i = 0; i < FIRST_JOBS; i++) void'(post_plain(0, 32'hCB_0000 + 32'(i)));
+    void'(post_plain(1, 32'hCB_0100));
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    wait_cons(0, FIRST_JOBS, JOB_TIMEOUT);
+    wait_cons(1, 1, JOB_TIMEOUT);
+    u_drv.enable_ring(0, 1'b0);
+    u_drv.enable_ring(1, 1'b0);
+    wait_ctrl_idle(0, JOB_TIMEOUT);
+    wait_ctrl_idle(1, JOB_TIMEOUT);
+    expect_field(R_STATUS, STATUS_BUSY, STATUS_BUSY, "BUSY before the completion ring writes");
+    expect_reg(R_CPL_PROD, 32'h0, "CPL_PROD before the completion ring writes");
+
+    // Writes while busy
+    u_drv.setup_completion(MOVED_CPL, MOVED_LOG2);
+    expect_field(R_STATUS, STATUS_BUSY, STATUS_BUSY, "BUSY after the completion ring writes");
+    expect_reg(R_CPL_BASE_LO, CPL_RING[31:0], "CPL_BASE_LO written while busy");
+    expect_reg(R_CPL_BASE_HI, 32'(CPL_RING[47:32]), "CPL_BASE_HI written while busy");
+    expect_reg(R_CPL_SIZE, 32'h4, "CPL_SIZE written while busy");
+    u_mem.wr_latency_min = latency_min;
+    u_mem.wr_latency_max = latency_max;
+    u_drv.wait_records(FIRST_JOBS + 1, JOB_TIMEOUT);
+    expect_reg(R_CPL_PROD, 32'(FIRST_JOBS + 1), "CPL_PROD after the held records");
+    for (int i = 0; i < (1 << MOVED_LOG2); i++) begin
+      record = u_mem.mem.read_record(MOVED_CPL + longint'(i) * CPL_BYTES);
+      if (record != '0) fail($sformatf("slot %0d of the new ring written while busy", i));
+    end
+
+    // The same writes with BUSY clear
+    wait_not_busy(JOB_TIMEOUT);
+    u_drv.setup_completion(MOVED_CPL, MOVED_LOG2);
+    expect_reg(R_CPL_BASE_LO, MOVED_CPL[31:0], "CPL_BASE_LO written while idle");
+    expect_reg(R_CPL_BASE_HI, 32'(MOVED_CPL[47:32]), "CPL_BASE_HI written while idle");
+    expect_reg(R_CPL_SIZE, 32'(MOVED_LOG2), "CPL_SIZE written while idle");
+    expect_reg(R_CPL_PROD, 32'h0, "CPL_PROD after the move");
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS after the move");
+    u_drv.enable_ring(0, 1'b1);
+    u_drv.enable_ring(1, 1'b1);
+    for (int i = 0; i < SECOND_JOBS; i++) void'(post_plain(0, 32'hCB_1000 + 32'(i)));
+    void'(post_plain(1, 32'hCB_1100));
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    finish_jobs();
+    for (int i = FIRST_JOBS + 1; i < 16; i++) begin
+      record = u_mem.mem.read_record(CPL_RING + longint'(i) * CPL_BYTES);
+      if (record != '0) fail($sformatf("slot %0d of the old ring written after the move", i));
+    end
   endtask
 
   // ===========================================================================
@@ -4142,6 +4214,14 @@ module ptd_tb_tests
     @(start);
     if (selected == "cpl_phase_restart") begin
       test_cpl_phase_restart();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cpl_base_busy") begin
+      test_cpl_base_busy();
       finished = 1'b1;
     end
   end

@@ -318,6 +318,14 @@ module ptd_tb_top
       .m_axi_bready  (m_axi_bready),
       .m_axi_bid     (m_axi_bid),
       .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rresp   (m_axi_rresp),
       .irq           (irq)
   );
 

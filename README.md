@@ -287,10 +287,6 @@ ptd_enc_output_flat       FAIL no kept reports
 * The testbench weaknesses below are known and not fixed.
   - The write-order, BUSY and interrupt runs of section 1.2 of
     `doc/test_plan.rst` keep port logs and cycle counts of their own.
-  - The software model of register writes and the interrupt reference do
-    not model that a CPL_BASE or CPL_SIZE write is ignored while STATUS.BUSY
-    is set. The runs wait for BUSY to clear before such writes, and a run
-    that wrote them while busy would fail against the models.
   - `make format-check` covers `rtl/` only, and it does not check the
     spacing inside a statement that Verible would wrap. Some testbench files
     are not in Verible's format.
