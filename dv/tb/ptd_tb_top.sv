@@ -318,6 +318,14 @@ module ptd_tb_top
       .m_axi_bready  (m_axi_bready),
       .m_axi_bid     (m_axi_bid),
       .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rresp   (m_axi_rresp),
       .irq           (irq)
   );
 
@@ -349,6 +357,8 @@ module ptd_tb_top
   // ===========================================================================
   // Clock, cycle count and watchdog
   // ===========================================================================
+  // The count is written with a nonblocking assignment, so every process of
+  // an edge reads the same value, the number of edges before it.
   longint unsigned watchdog;
 
   initial begin
@@ -361,8 +371,8 @@ module ptd_tb_top
     void'($value$plusargs("watchdog=%d", watchdog));
     forever begin
       @(posedge clk);
-      cycle++;
-      if (cycle > watchdog) fail($sformatf("watchdog expired after %0d cycles", watchdog));
+      cycle <= cycle + 1;
+      if (cycle >= watchdog) fail($sformatf("watchdog expired after %0d cycles", watchdog));
     end
   end
 
