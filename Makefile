@@ -48,8 +48,8 @@ lint: format-check lint-default lint-minimal tb-lint lint-formal
 
 FORMAT_FLAGS := rtl/lint/verible_format.flags
 FORMAT_DIRS  := rtl rtl/chk rtl/asap7 dv/tb dv/unit/* dv/cov dv/gl formal
-# Not read yet, and ptd_tb_tests.sv is not in Verible's format
-FORMAT_SKIP  := dv/tb/ptd_tb_tests.sv dv/tb/ptd_tb_driver.sv dv/tb/ptd_irq_checker.sv
+# Not in Verible's format
+FORMAT_SKIP  := dv/tb/ptd_tb_tests.sv
 FORMAT_FILES := $(filter-out $(FORMAT_SKIP),$(sort $(wildcard $(addsuffix /*.sv,$(FORMAT_DIRS)))))
 
 format-check:

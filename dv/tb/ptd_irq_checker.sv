@@ -144,12 +144,12 @@ module ptd_irq_checker
     logic        known;
   } busy_edge_t;
 
-  int unsigned            span;
-  bit                     fetch_waiting;
-  bit                     busy;
-  bit                     busy_known;
-  busy_edge_t             busy_edges       [        $];
-  int unsigned            busy_ignored;
+  int unsigned span;
+  bit          fetch_waiting;
+  bit          busy;
+  bit          busy_known;
+  busy_edge_t  busy_edges    [$];
+  int unsigned busy_ignored;
 
   // A mismatch of the line is reported some cycles later, with the edges
   // that followed it, so the report shows by how much the port was off
@@ -289,7 +289,8 @@ module ptd_irq_checker
     end
     if (!edge_at.known) begin
       fail($sformatf(
-           "STATUS.BUSY of cycle %0d unknown to the reference after a failed descriptor read", when));
+           "STATUS.BUSY of cycle %0d unknown to the reference after a failed descriptor read", when
+           ));
     end
     return edge_at.busy;
   endfunction
@@ -302,7 +303,9 @@ module ptd_irq_checker
   function automatic bit cpl_setup_open(input logic [11:0] addr);
     if (ring_enable[0] || ring_enable[1]) return 1'b0;
     if (!busy_known) begin
-      if (enabled) fail($sformatf("write of %03h after a failed descriptor read, with STATUS.BUSY unknown", addr));
+      if (enabled)
+        fail($sformatf(
+             "write of %03h after a failed descriptor read, with STATUS.BUSY unknown", addr));
       return 1'b1;
     end
     if (busy) begin
@@ -376,24 +379,25 @@ module ptd_irq_checker
     int unsigned     slot = int'(offset / CPL_BYTES);
     if (addr < cpl_base || offset % CPL_BYTES != 0 || slot + beats > cpl_size()) begin
       mismatch($sformatf(
-           "completion write at %012h, %0d beats, outside the ring of %0d at %012h",
-           addr,
-           beats,
-           cpl_size(),
-           cpl_base
-           ));
+               "completion write at %012h, %0d beats, outside the ring of %0d at %012h",
+               addr,
+               beats,
+               cpl_size(),
+               cpl_base
+               ));
     end
     if (write_failed || stale != 0) begin
       mismatch($sformatf(
-           "completion write at slot %0d issued after a failed write, %0d %s",
-           slot,
-           stale,
-           "earlier writes still unanswered"
-           ));
+               "completion write at slot %0d issued after a failed write, %0d %s",
+               slot,
+               stale,
+               "earlier writes still unanswered"
+               ));
     end
     if (beats > WRITE_RECORDS || addr % PAGE_BYTES + longint'(beats) * CPL_BYTES > PAGE_BYTES) begin
       mismatch($sformatf(
-           "completion write at %012h of %0d records, not one write of section 4.3", addr, beats));
+               "completion write at %012h of %0d records, not one write of section 4.3", addr, beats
+               ));
     end
     cpl_writes.push_back('{slot: slot, count: beats});
     if (trace) begin
@@ -414,7 +418,8 @@ module ptd_irq_checker
     response_seen  = 1'b1;
     response_cycle = taken;
     if (trace)
-      note($sformatf("irq ref: response %s, taken %0d cycles later", resp_name(resp), taken - cycle));
+      note($sformatf("irq ref: response %s, taken %0d cycles later", resp_name(resp), taken - cycle
+           ));
     if (cpl_writes.size() == 0) begin
       mismatch("completion write response without a write");
       return;
@@ -427,9 +432,9 @@ module ptd_irq_checker
       return;
     end
     if (write.slot != prod_answered) begin
-      mismatch($sformatf(
-           "completion write at slot %0d answered with CPL_PROD at %0d", write.slot, prod_answered
-           ));
+      mismatch(
+          $sformatf(
+          "completion write at slot %0d answered with CPL_PROD at %0d", write.slot, prod_answered));
     end
     if (resp != RESP_OKAY) begin
       write_failed = 1'b1;
