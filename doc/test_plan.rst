@@ -226,6 +226,52 @@ Runs                                Section  Rule and check
                                              irq for exactly the cycles until TIMER is set
                                              again, a later one leaves irq high, and the sweep
                                              must land on both sides of the boundary.
+``desc_bounds`` and                 7        Decode and encode descriptors at K = 6,144 sit on
+``desc_bounds_min``                          each limit of E, K0 (both memories), the QPP
+                                             coefficients, the polynomials and the puncture
+                                             mask, and one step past it. Decode jobs add
+                                             WINDOWS at K = 6,136, MIN_HALF = HALF_LIMIT = 32,
+                                             the shift limits, CRC_LEN 24 and 1, and an input
+                                             buffer at the top of the 48-bit space. Accepted
+                                             jobs decode or encode zero data, and failing ones
+                                             carry the field code of the first failing check.
+                                             On the build without the encoder every encode
+                                             descriptor completes UNSUPPORTED with code 1.
+``ring_size_edges`` and             3.2      Both descriptor rings and the completion ring run
+``ring_size_edges_min``             3.3      at two entries for thirteen jobs each, then at
+                                    4.1      32,768 entries for 32,792 jobs each. A producer
+                                    4.3      index of the ring size sets BAD_DB and is ignored,
+                                             and a SIZE of 0 or 16 keeps the size and the
+                                             indexes. After the wrap PROD, CONS and CPL_PROD
+                                             hold the expected indexes, every record has its
+                                             phase, and every slot is read exactly once in each
+                                             pass with no read across the ring end.
+``dma_err_resp_swap`` and           4.2      Every transfer fails with the response that
+``dma_err_resp_swap_min``           5.4      ``dma_err_each_kind`` does not use, on the first
+                                             or the last beat of its buffer, and descriptor
+                                             reads fail on each of their four beats. DETAIL
+                                             holds the transfer code and the response, and a
+                                             FETCH_ERR record has tag zero.
+``dec_stop_stats`` and              5.3      HALF_USED reaches 32 at the limit, a CRC pass or a
+``dec_stop_stats_min``              10       stability stop ends a job after one
+                                             half-iteration, stability wins over a CRC pass in
+                                             the same half-iteration and over the limit at
+                                             MIN_HALF = HALF_LIMIT = 32, and a CRC checked at
+                                             HALF_LIMIT 1 fails. SIGN_FLIPS reaches 1,006 at
+                                             K = 6,144. A job whose input read fails, or whose
+                                             output write fails after a CRC pass, carries zero
+                                             statistics.
+``soft_sat_shift``                  8.4      Extreme LLRs repeated over the buffer saturate the
+                                    8.7      stored HARQ bytes at -127 and 127, and IN_SHIFT +3
+                                             and -3 and DEC_SHIFT 3 round at their limits.
+                                             Every soft-output byte of a K = 6,144 job at high
+                                             Eb/N0 saturates at -127 or 127, and none is -128.
+``enc_ratematch_edges``             8.3      Encode jobs run at E = 43 and 200 for K = 40 and
+                                    11       at 6,468 and 30,720 for K = 6,144, with K0 on both
+                                             sides of every region of the circular buffer, on
+                                             positions that are not sent and with sparse masks
+                                             that wrap the buffer several times. The last
+                                             output byte carries zeros above bit E mod 8.
 ==================================  =======  ==================================================
 
 2. Coverage measurement

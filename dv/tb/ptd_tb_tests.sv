@@ -3344,7 +3344,7 @@ module ptd_tb_tests
         "irq_w1c_race"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
-    return 1'b0;
+    return edge_known(name);
   endfunction
 
   task automatic run(input string name);
@@ -4191,6 +4191,370 @@ module ptd_tb_tests
     @(start);
     if (selected == "cpl_err_keep") begin
       test_cpl_err_keep();
+      finished = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Field limits and ring sizes at their edges
+  // ===========================================================================
+  localparam int unsigned RING_LOG2_MAX = 15;
+  localparam int unsigned EDGE_EXTRA = 24;
+  localparam int unsigned EDGE_BATCH = 2048;
+  localparam longint unsigned TOP_BUFFER = 64'h0000_FFFF_FFFF_0000;
+
+  function automatic bit edge_known(input string name);
+    return name == "desc_bounds" || name == "ring_size_edges";
+  endfunction
+
+  // A job of zero data when the check passes, else its failing status. Every
+  // encode descriptor of a build without the encoder fails on OP.
+  function automatic void post_bound(input int ring, input desc_t d, input int unsigned status,
+                                     input int unsigned field);
+    desc_t       job = d;
+    int unsigned index = u_drv.next_index(ring);
+    if (ring == 1 && !ENCODER_EN) begin
+      void'(u_drv.post(ring, desc_pack(job),
+                       record_error(job.tag, ring, index, ST_UNSUPPORTED, 1, 0)));
+    end else if (status == ST_OK) begin
+      void'(post_zero(ring, job));
+    end else begin
+      void'(u_drv.post(ring, desc_pack(job), record_error(job.tag, ring, index, status, field, 0)));
+    end
+  endfunction
+
+  // Zero data has no sign flips, so the stability stop ends the job at
+  // MIN_HALF = HALF_LIMIT = 32 with stop reason 2 rather than the limit
+  function automatic void post_last_half(input desc_t d);
+    desc_t       job = d;
+    int unsigned index = u_drv.next_index(0);
+    pool.attach_zero(job, 1'b1);
+    void'(u_drv.post(0, desc_pack(job), record_ok(job.tag, 0, index, 0, 32, 1'b0, 1'b0, 2)));
+  endfunction
+
+  function automatic desc_t memory_two(input desc_t d);
+    desc_t job = d;
+    job.memory  = 2'd2;
+    job.poly_fb = 4'b0111;
+    job.poly_ff = 4'b0101;
+    return job;
+  endfunction
+
+  // Each check at K = 6,144 on its limit and one step past it, on both rings
+  task automatic test_desc_bounds();
+    desc_t        base;
+    desc_t        d;
+    logic  [31:0] tag = 32'hB0_0000;
+
+    start_rings(7, 7, 8);
+    for (int ring = 0; ring < 2; ring++) begin
+      base = desc_decode_long(0, 1);
+      if (ring == 1) begin
+        base.op         = 4'(OP_ENCODE);
+        base.half_limit = 6'd0;
+      end
+
+      // K and E
+      d = base;
+      d.tag = tag++;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag = tag++;
+      d.k   = 13'd6152;
+      post_bound(ring, d, ST_BAD_FIELD, 2);
+      d = base;
+      d.tag = tag++;
+      d.e = 16'd6468;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag = tag++;
+      d.e   = 16'd6467;
+      post_bound(ring, d, ST_BAD_FIELD, 9);
+      d.tag = tag++;
+      d.e   = 16'd30720;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag = tag++;
+      d.e   = 16'd30721;
+      post_bound(ring, d, ST_BAD_FIELD, 9);
+      d.tag = tag++;
+      d.k0  = 15'd18444;
+      post_bound(ring, d, ST_BAD_FIELD, 9);
+
+      // K0 below Ncb for both memories
+      d = base;
+      d.tag = tag++;
+      d.k0 = 15'd18443;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag = tag++;
+      d.k0  = 15'd18444;
+      post_bound(ring, d, ST_BAD_FIELD, 10);
+      d.tag      = tag++;
+      d.out_addr = 64'h0001_0000_0000_0000;
+      post_bound(ring, d, ST_BAD_FIELD, 10);
+      d = memory_two(base);
+      d.tag = tag++;
+      d.k0 = 15'd18439;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag = tag++;
+      d.k0  = 15'd18440;
+      post_bound(ring, d, ST_BAD_FIELD, 10);
+
+      // Memory and polynomials
+      d = base;
+      d.tag    = tag++;
+      d.memory = 2'd1;
+      d.poly_fb = 4'b0000;
+      post_bound(ring, d, ST_BAD_FIELD, 4);
+      d         = base;
+      d.tag     = tag++;
+      d.poly_fb = 4'b0101;
+      post_bound(ring, d, ST_BAD_FIELD, 5);
+      d.tag     = tag++;
+      d.poly_fb = 4'b1100;
+      post_bound(ring, d, ST_BAD_FIELD, 5);
+      d         = memory_two(base);
+      d.tag     = tag++;
+      d.poly_fb = 4'b1111;
+      post_bound(ring, d, ST_BAD_FIELD, 5);
+      d         = memory_two(base);
+      d.tag     = tag++;
+      d.poly_fb = 4'b0101;
+      d.poly_ff = 4'b0100;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag     = tag++;
+      d.poly_ff = 4'b1000;
+      post_bound(ring, d, ST_BAD_FIELD, 6);
+      d         = base;
+      d.tag     = tag++;
+      d.poly_ff = 4'b1000;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag     = tag++;
+      d.poly_ff = 4'b0000;
+      post_bound(ring, d, ST_BAD_FIELD, 6);
+
+      // QPP coefficients at K - 1 and K
+      d = base;
+      d.tag = tag++;
+      d.f1 = 13'd6143;
+      d.f2 = 13'd6138;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag = tag++;
+      d.f1  = 13'd6144;
+      post_bound(ring, d, ST_BAD_FIELD, 8);
+      d = base;
+      d.tag = tag++;
+      d.f2 = 13'd6144;
+      post_bound(ring, d, ST_BAD_FIELD, 8);
+      d.tag = tag++;
+      d.f2  = 13'd6142;
+      post_bound(ring, d, ST_BAD_FIELD, 8);
+      d = base;
+      d.tag = tag++;
+      d.f1 = 13'd6142;
+      post_bound(ring, d, ST_BAD_FIELD, 8);
+
+      // Puncture period and mask
+      d              = base;
+      d.tag          = tag++;
+      d.punct_period = 6'd32;
+      d.punct_mask   = 32'h8000_0000;
+      post_bound(ring, d, ST_OK, 0);
+      d.tag          = tag++;
+      d.punct_period = 6'd31;
+      post_bound(ring, d, ST_BAD_FIELD, 11);
+      d.tag          = tag++;
+      d.punct_period = 6'd1;
+      d.punct_mask   = 32'hFFFF_FFFE;
+      post_bound(ring, d, ST_BAD_FIELD, 11);
+      d.tag        = tag++;
+      d.punct_mask = 32'h0000_0001;
+      post_bound(ring, d, ST_OK, 0);
+
+      // Addresses: bits 47:0 all usable, a table address only in table mode
+      d = base;
+      d.tag = tag++;
+      d.table_addr = 64'h0100_0000_0000_0000;
+      post_bound(ring, d, ST_OK, 0);
+      if (TABLE_EN) begin
+        d.tag       = tag++;
+        d.ilv_table = 1'b1;
+        post_bound(ring, d, ST_BAD_FIELD, 19);
+        d           = base;
+        d.tag       = tag++;
+        d.ilv_table = 1'b1;
+        post_bound(ring, d, ST_OK, 0);
+      end
+      d         = base;
+      d.tag     = tag++;
+      d.in_addr = 64'h8000_0000_0000_0000;
+      post_bound(ring, d, ST_BAD_FIELD, 19);
+      if (ring == 0 || ENCODER_EN) begin
+        d = base;
+        d.tag = tag++;
+        pool.attach_zero(d, 1'b1);
+        d.in_addr = TOP_BUFFER;
+        u_mem.mem.fill(TOP_BUFFER, ring == 0 ? int'(d.e) : int'(d.k) / 8, 8'h00);
+        void'(submit_zero(ring, d));
+      end
+
+      // Decode fields at their limits
+      if (ring == 0) begin
+        d            = base;
+        d.tag        = tag++;
+        d.half_limit = 6'd32;
+        d.min_half   = 6'd32;
+        d.stab_en    = 1'b1;
+        post_last_half(d);
+        d.tag      = tag++;
+        d.min_half = 6'd33;
+        post_bound(ring, d, ST_BAD_FIELD, 16);
+        d           = base;
+        d.tag       = tag++;
+        d.in_shift  = 3'b101;
+        d.dec_shift = 2'd3;
+        d.crc_len   = 5'd24;
+        d.crc_poly  = 24'hFF_FFFF;
+        post_bound(ring, d, ST_OK, 0);
+        d.tag      = tag++;
+        d.in_shift = 3'b011;
+        d.crc_len  = 5'd1;
+        d.crc_poly = 24'h00_0001;
+        for (int h = 0; h < 32; h++) d.scale[h] = 8'd16;
+        post_bound(ring, d, ST_OK, 0);
+        d.tag      = tag++;
+        d.crc_poly = 24'h00_0003;
+        post_bound(ring, d, ST_BAD_FIELD, 17);
+        d         = base;
+        d.tag     = tag++;
+        d.k       = 13'd6136;
+        d.f1      = 13'd3;
+        d.f2      = 13'd1534;
+        d.windows = 4'd8;
+        post_bound(ring, d, ST_BAD_FIELD, 3);
+        d.tag     = tag++;
+        d.windows = 4'd4;
+        post_bound(ring, d, ST_OK, 0);
+        d.tag     = tag++;
+        d.windows = 4'd0;
+        post_bound(ring, d, ST_OK, 0);
+      end
+      u_drv.doorbell(ring);
+      u_drv.wait_records(u_drv.consumed + u_drv.pending(0) + u_drv.pending(1), JOB_TIMEOUT);
+    end
+    note($sformatf("%0d descriptors at their field limits", int'(tag - 32'hB0_0000)));
+    finish_jobs();
+  endtask
+
+  // Software keeps at most size - 1 descriptors in a ring, so a ring of two
+  // holds one job and a completion ring of two one record.
+  task automatic ring_edge_rounds(input int unsigned rounds, input logic [31:0] tag_base);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      void'(post_plain(0, tag_base + 32'(2 * round)));
+      void'(post_plain(1, tag_base + 32'(2 * round + 1)));
+      u_drv.doorbell(0);
+      u_drv.doorbell(1);
+      u_drv.wait_records(u_drv.consumed + 2, JOB_TIMEOUT);
+      expect_field(R_DEC_CONS, 32'(u_drv.next_index(0)), 32'hFFFF, "DEC_CONS in a ring of two");
+      expect_field(R_ENC_CONS, 32'(u_drv.next_index(1)), 32'hFFFF, "ENC_CONS in a ring of two");
+    end
+  endtask
+
+  // A producer index of the ring size is refused, the last entry is accepted
+  task automatic check_prod_limit(input int ring);
+    int unsigned size = u_drv.ring_size(ring);
+    logic [31:0] prod;
+    u_axil.read_ok(ring_reg(ring, OFS_PROD), prod);
+    u_drv.reg_write(ring_reg(ring, OFS_PROD), 32'(size));
+    expect_field(ring_reg(ring, OFS_PROD), prod, 32'hFFFF, "PROD after an index of the ring size");
+    expect_field(ring_reg(ring, OFS_CTRL), CTRL_BAD_DB | CTRL_ENABLE, CTRL_BAD_DB | CTRL_ENABLE,
+                 "BAD_DB after an index of the ring size");
+    u_drv.reg_write(ring_reg(ring, OFS_CTRL), CTRL_BAD_DB | CTRL_ENABLE);
+    expect_field(ring_reg(ring, OFS_CTRL), CTRL_ENABLE, CTRL_BAD_DB | CTRL_ENABLE,
+                 "BAD_DB cleared");
+  endtask
+
+  task automatic test_ring_size_edges();
+    int unsigned        total;
+    int unsigned        posted;
+    int unsigned        count;
+    int unsigned        records;
+    int unsigned        log_from;
+    int unsigned        reads             [$];
+    logic        [31:0] tag = 32'hED_0000;
+
+    // Rings of two entries, one job in each at a time
+    u_mem.log_ar = 1'b1;
+    start_rings(1, 1, 1);
+    ring_edge_rounds(9, 32'hE2_0000);
+    check_prod_limit(0);
+    check_prod_limit(1);
+    ring_edge_rounds(4, 32'hE2_1000);
+
+    // A size of 0 in bits 3:0 is ignored and keeps the indexes
+    stop_rings();
+    for (int r = 0; r < 2; r++) begin
+      u_drv.reg_write(ring_reg(r, OFS_SIZE), 32'h0);
+      u_drv.reg_write(ring_reg(r, OFS_SIZE), 32'h10);
+      expect_reg(ring_reg(r, OFS_SIZE), 32'h1, "SIZE after writes of 0 and 16");
+      expect_field(ring_reg(r, OFS_PROD), 32'h1, 32'hFFFF, "PROD after an ignored SIZE");
+      expect_field(ring_reg(r, OFS_CONS), 32'h1, 32'hFFFF, "CONS after an ignored SIZE");
+    end
+
+    // Rings of 32,768 entries, run once round and on to EDGE_EXTRA
+    total = (1 << RING_LOG2_MAX) + EDGE_EXTRA;
+    u_drv.setup_ring(0, DEC_RING, RING_LOG2_MAX);
+    u_drv.setup_ring(1, ENC_RING, RING_LOG2_MAX);
+    u_drv.setup_completion(CPL_RING, RING_LOG2_MAX);
+    u_mem.mem.fill(CPL_RING, CPL_BYTES << RING_LOG2_MAX, 8'h00);
+    expect_reg(R_DEC_SIZE, 32'(RING_LOG2_MAX), "DEC_SIZE at its maximum");
+    expect_reg(R_CPL_SIZE, 32'(RING_LOG2_MAX), "CPL_SIZE at its maximum");
+    log_from = u_mem.ar_log.size();
+    resume_rings();
+    check_prod_limit(0);
+    check_prod_limit(1);
+    posted = 0;
+    while (posted < total) begin
+      count = total - posted < EDGE_BATCH ? total - posted : EDGE_BATCH;
+      for (int unsigned i = 0; i < count; i++) begin
+        void'(post_bad(0, tag + 32'(posted + i)));
+        void'(post_bad(1, tag + 32'h0100_0000 + 32'(posted + i)));
+      end
+      u_drv.doorbell(0);
+      u_drv.doorbell(1);
+      posted += count;
+      u_drv.wait_records(u_drv.consumed + u_drv.pending(0) + u_drv.pending(1), JOB_TIMEOUT);
+    end
+    records = u_drv.consumed;
+    for (int r = 0; r < 2; r++) begin
+      expect_field(ring_reg(r, OFS_PROD), 32'(EDGE_EXTRA), 32'hFFFF, "PROD after the wrap");
+      expect_field(ring_reg(r, OFS_CONS), 32'(EDGE_EXTRA), 32'hFFFF, "CONS after the wrap");
+    end
+    expect_field(R_CPL_PROD, 32'(u_drv.cpl_cons), 32'hFFFF, "CPL_PROD after the wraps");
+
+    // Every slot read once in each pass, no read across the ring end
+    reads.delete();
+    for (int unsigned s = 0; s < (1 << RING_LOG2_MAX); s++) begin
+      reads.push_back(s < EDGE_EXTRA ? 2 : 1);
+    end
+    expect_slot_reads(0, log_from, reads);
+    expect_slot_reads(1, log_from, reads);
+    note($sformatf("%0d records through rings of two and of 32768 entries", records));
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
+  // Dispatch of the edge tests
+  // ===========================================================================
+  initial begin
+    @(start);
+    if (selected == "desc_bounds") begin
+      test_desc_bounds();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "ring_size_edges") begin
+      test_ring_size_edges();
       finished = 1'b1;
     end
   end
