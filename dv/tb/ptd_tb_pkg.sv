@@ -380,7 +380,7 @@ package ptd_tb_pkg;
     int unsigned stop = 0;
     int unsigned half;
     if (ring == 1) return record_ok(d.tag, 1, index, 0, 0, 0, 0, 0);
-    for (half = 1; half < 32; half++) begin
+    for (half = 1; half <= 32; half++) begin
       if (d.stab_en && half >= int'(d.min_half)) begin
         stop = 2;
         break;
