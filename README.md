@@ -165,9 +165,10 @@ or hold slack. The table below is the output of `make -C syn pnr-report`,
 which reads the reports kept in `syn/signoff/`. The tree column names the
 commit of each layout, and time and peak memory are those of its flow steps.
 The detailed routing of `ptd_siso_engine` (2 h 15 min, 4 threads, 16.7 GB)
-was resumed from the global routing of an earlier run of the same tree, and
-its time is the sum of the steps of both parts. It took eight iterations,
-from 13,480 violations after the first to none.
+and of `ptd_iter_ctrl` (45 min, 4 threads, 7.9 GB) was resumed from the
+global routing of an earlier run of the same tree, and their times are the
+sums of the steps of both parts. Each took eight iterations, from 13,480
+and 5,491 violations after the first to none.
 
 ```
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
@@ -177,7 +178,7 @@ ptd_ext_store_flat        FAIL no kept reports
 ptd_array_glue_flat       FAIL no kept reports
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
-ptd_iter_ctrl_flat        FAIL no kept reports
+ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  pass
 ptd_llr_store_flat        FAIL no kept reports
 ptd_csr_flat                  2362      2615      2615         0     717.6      24.9    1179.1      49.8   0b7dca7      0:22       3.5  pass
 ptd_output_flat           FAIL no kept reports
@@ -263,13 +264,8 @@ ptd_enc_output_flat       FAIL no kept reports
   of its 300 s limit (`GL_INLINE_TIMEOUT`). The same module had run past
   that limit, and failed, before each matched net was cut for the proof.
 * Layout (`make -C syn pnr-report`, table above) is clean and kept for
-  `ptd_csr` and `ptd_siso_engine`. The other units miss or have not run:
-  - `ptd_iter_ctrl` (21,466 cells) was clean on tree d8063b6, whose
-    synthesizable RTL differs from this one only in formatting, but its
-    reports were lost. Its run on tree 0b7dca7 was stopped in detailed routing
-    (80 % of the first iteration, 7.5 GB) to leave memory to
-    `ptd_siso_engine`. That is its fourth stop in detailed routing, each for
-    memory, none on a design fault.
+  `ptd_csr`, `ptd_siso_engine` and `ptd_iter_ctrl`. The other units miss or
+  have not run:
   - `ptd_output`, `ptd_agu` without its table and the `ptd_derm` byte window
     were clean on a tree before the reset-gate mapping of `syn/dff_map.v`,
     with reports not kept, and have to be laid out again.
