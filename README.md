@@ -45,8 +45,9 @@ clean clone of commit ea9aee2 with an empty HOME it ran 3,215 seconds on an
 beside it for 42 of those minutes. Of that, `make test` with coverage took
 2,598 seconds. Every target passed except `make mutants`, in which three
 rows no longer named their lines after the formatting of their files. With
-those lines corrected, `make mutants` closed all 43 rows in 361 seconds at four jobs with a warm compiler cache (commit 593f090). This is
-above the half hour that CI aims at. 193 of the 194 top-level runs pass and
+those lines corrected, `make mutants` closed all 43 rows in 361 seconds at
+four jobs with a warm compiler cache (commit 593f090). This is above the
+half hour that CI aims at. 193 of the 194 top-level runs pass and
 `throughput_harq` is the one known failure.
 
 | Target | What it runs |
