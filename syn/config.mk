@@ -69,26 +69,30 @@ endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 
-# Units with several thousand ports and macros need a die edge long enough for
-# their pins
-PTD_WIDE_UNITS = ptd_siso_array_flat ptd_ext_store_flat ptd_llr_store_flat
+# The whole SISO array, with several thousand ports and its macros, needs a die
+# edge long enough for its pins at the placer's default pitch
+PTD_WIDE_UNITS = ptd_siso_array_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_WIDE_UNITS)),)
 export CORE_UTILIZATION = 15
 export PLACE_DENSITY    = 0.45
 endif
 
 # Pieces with several thousand ports take a pin on every track of M4 and M5
-# (the placer's default is every second track). Those without macros sit at
-# 30 % utilization rather than in a large empty die: detailed routing of the
-# derm body at 15 % needed more than 10 GB for 19,404 cells, because its
-# memory follows the die area as well as the cell count.
-PTD_PIN_DENSE_UNITS = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_array_glue_flat
-PTD_NO_MACRO_UNITS  = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat
+# (the placer's default is every second track), and most of them sit at 30 %
+# utilization rather than in a large empty die. Detailed routing memory follows
+# the die area as well as the cell count: the derm body at 15 % needed more
+# than 10 GB for 19,404 cells, and the channel store on its 555 um die passed
+# 19 GB in the first iteration on one thread as on three.
+PTD_PIN_DENSE_UNITS = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_array_glue_flat \
+                      ptd_ext_store_flat ptd_llr_store_flat
+PTD_COMPACT_UNITS   = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_ext_store_flat \
+                      ptd_llr_store_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_PIN_DENSE_UNITS)),)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
-ifneq ($(filter $(DESIGN_NAME),$(PTD_NO_MACRO_UNITS)),)
+ifneq ($(filter $(DESIGN_NAME),$(PTD_COMPACT_UNITS)),)
 export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.55
 endif
 
 # The channel store is nearly all macro area with a few thousand cells along
