@@ -1022,9 +1022,11 @@ wiring end to end in simulation. The interrupt unit is checked by
 replaced by ``formal/ptd_siso_engine_stub.sv``. The stub keeps the busy rule
 of the engine, holds ``done`` in a register that changes only in a cycle
 with the enable high, as the last flag of the scaling stage does, and leaves
-every other output free. The controller and both stores are free, except
-that a job switch comes only while the array is idle and never with a
-half-iteration start (``a_switch_idle`` of ``ptd_siso_array_chk``). The
+every other output free. The harness reaches the array through its layout
+wrapper (``syn/ptd_siso_array_flat.sv``), whose ports it takes by name, and
+the miter of section 6.5 does the same. The controller and both stores are
+free, except that a job switch comes only while the array is idle and never
+with a half-iteration start (``a_switch_idle`` of ``ptd_siso_array_chk``). The
 proof shows that a cycle of the RUN state with the enable low never ends the
 run (``a_stall_stays``). An engine's ``done`` holds until the enable returns,
 so ``done_seen`` would reach the same end of the run without its enable

@@ -44,8 +44,9 @@ FORMAL_ARRAY_SRC := rtl/ptd_pkg.sv rtl/ptd_array_pkg.sv rtl/ptd_siso_pkg.sv rtl/
                     rtl/ptd_siso_ctl_if.sv rtl/ptd_llr_rd_if.sv rtl/ptd_ext_rd_if.sv \
                     rtl/ptd_ext_wr_if.sv rtl/ptd_ram_1r1w.sv rtl/ptd_array_fetch.sv \
                     rtl/ptd_array_pool.sv rtl/ptd_array_rowbuf.sv rtl/ptd_array_tail.sv \
-                    rtl/ptd_siso_array.sv $(FORMAL_DIR)/ptd_siso_engine_stub.sv \
-                    $(FORMAL_DIR)/ptd_formal_calm.sv $(FORMAL_DIR)/ptd_siso_array_formal.sv
+                    rtl/ptd_siso_array.sv syn/ptd_siso_array_flat.sv \
+                    $(FORMAL_DIR)/ptd_siso_engine_stub.sv $(FORMAL_DIR)/ptd_formal_calm.sv \
+                    $(FORMAL_DIR)/ptd_siso_array_formal.sv
 FORMAL_ENGINE_SRC := rtl/ptd_pkg.sv rtl/ptd_siso_pkg.sv rtl/ptd_siso_labels.sv rtl/ptd_siso_bmu.sv \
                      rtl/ptd_siso_acs4.sv rtl/ptd_siso_fwd.sv rtl/ptd_siso_bwd.sv \
                      rtl/ptd_siso_swbuf.sv rtl/ptd_siso_llr.sv rtl/ptd_siso_scale.sv \
@@ -83,7 +84,8 @@ formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .pass,$(FORMAL_RUNS)))
 # engine, fails the target. The summary line carries the mode and depth, and
 # a proof in prove mode holds at every depth.
 $(FORMAL_BUILD)/%.pass: $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.sby) \
-                        $(wildcard $(FORMAL_DIR)/../rtl/*.sv)
+                        $(wildcard $(FORMAL_DIR)/../rtl/*.sv) \
+                        $(FORMAL_DIR)/../syn/ptd_siso_array_flat.sv
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $@
 	@proof=$(basename $*); task=$(subst .,,$(suffix $*)); \

@@ -9,6 +9,7 @@ rtl/ptd_ext_wr_if.sv
 rtl/ptd_ram_1r1w.sv
 rtl/ptd_array_fetch.sv
 rtl/ptd_siso_array.sv
+syn/ptd_siso_array_flat.sv
 formal/ptd_array_pool_stub.sv
 formal/ptd_array_rowbuf_stub.sv
 formal/ptd_array_tail_stub.sv

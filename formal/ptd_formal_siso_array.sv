@@ -14,27 +14,26 @@ module ptd_formal_siso_array
     input logic clk,
 
     // controller
-    input logic                      job_switch,
-    input logic                      half_start,
-    input logic    [     HALF_W-1:0] half_index,
-    input logic                      constituent,
-    input logic                      hd_set,
-    input logic    [WIN_COUNT_W-1:0] windows,
-    input logic    [            1:0] memory,
-    input logic    [     POLY_W-1:0] poly_fb,
-    input logic    [     POLY_W-1:0] poly_ff,
-    input logic    [            1:0] dec_shift,
-    input logic                      ch_half,
-    input k_t                        steps,
-    input subwin_t                   subwins,
-    input logic    [ PAIR_CNT_W-1:0] pairs,
-    input logic    [    SCALE_W-1:0] scale,
-    input logic                      abandon,
-    input logic                      release_half,
-
-    output logic               ready,
-    output logic               done,
-    output logic [FLIPS_W-1:0] flips,
+    input  logic                      half_job_switch,
+    input  logic                      half_half_start,
+    input  logic    [     HALF_W-1:0] half_half_index,
+    input  logic                      half_constituent,
+    input  logic                      half_hd_set,
+    input  logic    [WIN_COUNT_W-1:0] ctl_windows,
+    input  logic    [            1:0] ctl_memory,
+    input  logic    [     POLY_W-1:0] ctl_poly_fb,
+    input  logic    [     POLY_W-1:0] ctl_poly_ff,
+    input  logic    [            1:0] ctl_dec_shift,
+    input  logic                      ctl_ch_half,
+    input  k_t                        ctl_steps,
+    input  subwin_t                   ctl_subwins,
+    input  logic    [ PAIR_CNT_W-1:0] ctl_pairs,
+    input  logic    [    SCALE_W-1:0] ctl_scale,
+    input  logic                      ctl_abandon,
+    input  logic                      ctl_release_half,
+    output logic                      ctl_ready,
+    output logic                      ctl_done,
+    output logic    [    FLIPS_W-1:0] ctl_flips,
 
     // channel store
     input  logic [ CH_BANKS-1:0][CH_DATA_W-1:0] llr_data,
@@ -45,16 +44,16 @@ module ptd_formal_siso_array
     output logic [ CH_BANKS-1:0][ CH_ROW_W-1:0] llr_row,
 
     // extrinsic store
-    input  logic                               rd_valid,
-    input  logic       [LANES-1:0][   K_W-1:0] rd_addr,
-    input  ext_entry_t [LANES-1:0]             rd_entry,
-    output logic                               rd_ready,
-    output logic       [LANES-1:0]             wr_valid,
-    output logic       [LANES-1:0][   K_W-1:0] wr_addr,
-    output ext_entry_t [LANES-1:0]             wr_entry,
-    output logic       [LANES-1:0][SOFT_W-1:0] wr_soft,
-    input  logic                               wr_ready,
-    input  logic                               wr_idle,
+    input  logic                               ext_rd_valid,
+    input  logic       [LANES-1:0][   K_W-1:0] ext_rd_addr,
+    input  ext_entry_t [LANES-1:0]             ext_rd_entry,
+    output logic                               ext_rd_ready,
+    output logic       [LANES-1:0]             ext_wr_valid,
+    output logic       [LANES-1:0][   K_W-1:0] ext_wr_addr,
+    output ext_entry_t [LANES-1:0]             ext_wr_entry,
+    output logic       [LANES-1:0][SOFT_W-1:0] ext_wr_soft_llr,
+    input  logic                               ext_wr_ready,
+    input  logic                               ext_wr_idle,
 
     // outputs of the stub units
     input logic       [ENGINES-1:0]                  free_done_next,
@@ -124,117 +123,104 @@ module ptd_formal_siso_array
       .calm_cycles(calm_cycles)
   );
 
-  ptd_half_if half ();
-  ptd_siso_ctl_if ctl ();
-  ptd_llr_rd_if llr ();
-  ptd_ext_rd_if ext_rd ();
-  ptd_ext_wr_if ext_wr ();
+  logic                                    array_ctl_ready;
+  logic                                    array_ctl_done;
+  logic       [ FLIPS_W-1:0]               array_ctl_flips;
+  logic                                    array_llr_half;
+  logic                                    array_llr_release_half;
+  logic       [CH_BANKS-1:0]               array_llr_re;
+  logic       [CH_BANKS-1:0][CH_ROW_W-1:0] array_llr_row;
+  logic                                    array_ext_rd_ready;
+  logic       [   LANES-1:0]               array_ext_wr_valid;
+  logic       [   LANES-1:0][     K_W-1:0] array_ext_wr_addr;
+  ext_entry_t [   LANES-1:0]               array_ext_wr_entry;
+  logic       [   LANES-1:0][  SOFT_W-1:0] array_ext_wr_soft_llr;
 
-  always_comb begin
-    half.job_switch  = job_switch;
-    half.half_start  = half_start;
-    half.half_index  = half_index;
-    half.constituent = constituent;
-    half.hd_set      = hd_set;
-    ctl.windows      = windows;
-    ctl.memory       = memory;
-    ctl.poly_fb      = poly_fb;
-    ctl.poly_ff      = poly_ff;
-    ctl.dec_shift    = dec_shift;
-    ctl.ch_half      = ch_half;
-    ctl.steps        = steps;
-    ctl.subwins      = subwins;
-    ctl.pairs        = pairs;
-    ctl.scale        = scale;
-    ctl.abandon      = abandon;
-    ctl.release_half = release_half;
-    llr.data         = llr_data;
-    llr.tail         = llr_tail;
-    ext_rd.valid     = rd_valid;
-    ext_rd.addr      = rd_addr;
-    ext_rd.entry     = rd_entry;
-    ext_wr.ready     = wr_ready;
-    ext_wr.idle      = wr_idle;
-  end
-
-  ptd_siso_array dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .half  (half.unit),
-      .ctl   (ctl.array),
-      .llr   (llr.decode),
-      .ext_rd(ext_rd.dst),
-      .ext_wr(ext_wr.src)
+  // The inputs of the layout wrapper connect by name to the harness ports
+  ptd_siso_array_flat dut (
+      .ctl_ready       (array_ctl_ready),
+      .ctl_done        (array_ctl_done),
+      .ctl_flips       (array_ctl_flips),
+      .llr_half        (array_llr_half),
+      .llr_release_half(array_llr_release_half),
+      .llr_re          (array_llr_re),
+      .llr_row         (array_llr_row),
+      .ext_rd_ready    (array_ext_rd_ready),
+      .ext_wr_valid    (array_ext_wr_valid),
+      .ext_wr_addr     (array_ext_wr_addr),
+      .ext_wr_entry    (array_ext_wr_entry),
+      .ext_wr_soft_llr (array_ext_wr_soft_llr),
+      .*
   );
 
   // The outputs count from the first cycle after reset. Before it, they show
   // the free start state, which no controller sees.
-  assign ready            = rst_n && ctl.ready;
-  assign done             = rst_n && ctl.done;
-  assign flips            = rst_n ? ctl.flips : '0;
-  assign llr_half         = rst_n && llr.half;
-  assign llr_release_half = rst_n && llr.release_half;
-  assign llr_re           = rst_n ? llr.re : '0;
-  assign llr_row          = rst_n ? llr.row : '0;
-  assign rd_ready         = rst_n && ext_rd.ready;
-  assign wr_valid         = rst_n ? ext_wr.valid : '0;
-  assign wr_addr          = rst_n ? ext_wr.addr : '0;
-  assign wr_entry         = rst_n ? ext_wr.entry : '0;
-  assign wr_soft          = rst_n ? ext_wr.soft_llr : '0;
+  assign ctl_ready         = rst_n && array_ctl_ready;
+  assign ctl_done          = rst_n && array_ctl_done;
+  assign ctl_flips         = rst_n ? array_ctl_flips : '0;
+  assign llr_half          = rst_n && array_llr_half;
+  assign llr_release_half  = rst_n && array_llr_release_half;
+  assign llr_re            = rst_n ? array_llr_re : '0;
+  assign llr_row           = rst_n ? array_llr_row : '0;
+  assign ext_rd_ready      = rst_n && array_ext_rd_ready;
+  assign ext_wr_valid      = rst_n ? array_ext_wr_valid : '0;
+  assign ext_wr_addr       = rst_n ? array_ext_wr_addr : '0;
+  assign ext_wr_entry      = rst_n ? array_ext_wr_entry : '0;
+  assign ext_wr_soft_llr   = rst_n ? array_ext_wr_soft_llr : '0;
+
+  // ===========================================================================
+  // Cut ports
+  // ===========================================================================
+  assign cut_engine_rst_n  = dut.u_siso_array.engine_rst_n;
+  assign cut_engine_en     = dut.u_siso_array.engine_en;
+  assign cut_engine_start  = dut.u_siso_array.engine_start;
+  assign cut_engine_active = dut.u_siso_array.engine_active;
+  assign cut_poly_fb       = dut.u_siso_array.poly_fb;
+  assign cut_poly_ff       = dut.u_siso_array.poly_ff;
+  assign cut_steps         = dut.u_siso_array.steps;
+  assign cut_memory        = dut.u_siso_array.memory;
+  assign cut_dec_shift     = dut.u_siso_array.dec_shift;
+  assign cut_windows       = dut.u_siso_array.windows;
+  assign cut_subwins       = dut.u_siso_array.subwins;
+  assign cut_first_half    = dut.u_siso_array.first_half;
+  assign cut_first_run     = dut.u_siso_array.first_run;
+  assign cut_edge_copy     = dut.u_siso_array.edge_copy;
+  assign cut_constituent   = dut.u_siso_array.constituent;
+  assign cut_tail_start    = dut.u_siso_array.switch_delay[1];
+  assign cut_strobe_ok     = dut.u_siso_array.strobe_ok;
+  assign cut_pairs_taken   = dut.u_siso_array.pairs_taken;
+  assign cut_land          = dut.u_siso_array.land;
+  assign cut_land_slot     = dut.u_siso_array.land_slot;
+  assign cut_land_parity   = dut.u_siso_array.land_parity;
+  assign cut_land_chunk    = dut.u_siso_array.land_chunk;
+  assign cut_beat_addr     = dut.u_siso_array.beat_addr[dut.u_siso_array.beat_head];
+  assign cut_beat_entry    = dut.u_siso_array.beat_entry[dut.u_siso_array.beat_head];
 
   // ===========================================================================
   // Stub outputs
   // ===========================================================================
   for (genvar w = 0; w < ENGINES; w++) begin : g_free
-    assign dut.g_engine[w].u_engine.done_next    = free_done_next[w];
-    assign dut.g_engine[w].u_engine.out_valid    = free_out_valid[w];
-    assign dut.g_engine[w].u_engine.out_addr     = free_out_addr[w];
-    assign dut.g_engine[w].u_engine.out_entry    = free_out_entry[w];
-    assign dut.g_engine[w].u_engine.out_soft     = free_out_soft[w];
-    assign dut.g_engine[w].u_engine.out_flip     = free_out_flip[w];
-    assign dut.g_engine[w].u_engine.bend_req     = free_bend_req[w];
-    assign dut.g_engine[w].u_engine.bend_idx     = free_bend_idx[w];
-    assign dut.g_engine[w].u_engine.bstart_valid = free_bstart_valid[w];
-    assign dut.g_engine[w].u_engine.bstart_idx   = free_bstart_idx[w];
-    assign dut.g_engine[w].u_engine.bstart_vec   = free_bstart_vec[w];
-    assign dut.g_engine[w].u_engine.aend_valid   = free_aend_valid[w];
-    assign dut.g_engine[w].u_engine.aend_vec     = free_aend_vec[w];
-    assign dut.g_engine[w].u_rowbuf.ls           = free_row_ls[w];
-    assign dut.g_engine[w].u_rowbuf.lp           = free_row_lp[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.done_next    = free_done_next[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.out_valid    = free_out_valid[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.out_addr     = free_out_addr[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.out_entry    = free_out_entry[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.out_soft     = free_out_soft[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.out_flip     = free_out_flip[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.bend_req     = free_bend_req[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.bend_idx     = free_bend_idx[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.bstart_valid = free_bstart_valid[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.bstart_idx   = free_bstart_idx[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.bstart_vec   = free_bstart_vec[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.aend_valid   = free_aend_valid[w];
+    assign dut.u_siso_array.g_engine[w].u_engine.aend_vec     = free_aend_vec[w];
+    assign dut.u_siso_array.g_engine[w].u_rowbuf.ls           = free_row_ls[w];
+    assign dut.u_siso_array.g_engine[w].u_rowbuf.lp           = free_row_lp[w];
   end
 
-  assign dut.u_pool.alpha0   = free_alpha0;
-  assign dut.u_pool.bend_vec = free_bend_vec;
-  assign dut.u_tail.valid    = free_tail_valid;
-  assign dut.u_tail.beta     = free_tail_beta;
-
-  // ===========================================================================
-  // Cut ports
-  // ===========================================================================
-  assign cut_engine_rst_n    = dut.engine_rst_n;
-  assign cut_engine_en       = dut.engine_en;
-  assign cut_engine_start    = dut.engine_start;
-  assign cut_engine_active   = dut.engine_active;
-  assign cut_poly_fb         = dut.poly_fb;
-  assign cut_poly_ff         = dut.poly_ff;
-  assign cut_steps           = dut.steps;
-  assign cut_memory          = dut.memory;
-  assign cut_dec_shift       = dut.dec_shift;
-  assign cut_windows         = dut.windows;
-  assign cut_subwins         = dut.subwins;
-  assign cut_first_half      = dut.first_half;
-  assign cut_first_run       = dut.first_run;
-  assign cut_edge_copy       = dut.edge_copy;
-  assign cut_constituent     = dut.constituent;
-  assign cut_tail_start      = dut.switch_delay[1];
-  assign cut_strobe_ok       = dut.strobe_ok;
-  assign cut_pairs_taken     = dut.pairs_taken;
-  assign cut_land            = dut.land;
-  assign cut_land_slot       = dut.land_slot;
-  assign cut_land_parity     = dut.land_parity;
-  assign cut_land_chunk      = dut.land_chunk;
-  assign cut_beat_addr       = dut.beat_addr[dut.beat_head];
-  assign cut_beat_entry      = dut.beat_entry[dut.beat_head];
+  assign dut.u_siso_array.u_pool.alpha0   = free_alpha0;
+  assign dut.u_siso_array.u_pool.bend_vec = free_bend_vec;
+  assign dut.u_siso_array.u_tail.valid    = free_tail_valid;
+  assign dut.u_siso_array.u_tail.beta     = free_tail_beta;
 
   // ===========================================================================
   // Controller
@@ -243,10 +229,10 @@ module ptd_formal_siso_array
   // ptd_siso_array_chk checks in simulation
   logic [1:0] state;
 
-  assign state = 2'(dut.state);
+  assign state = 2'(dut.u_siso_array.state);
 
   always_comb begin
-    if (rst_n && job_switch) assume (state == STATE_IDLE && !half_start);
+    if (rst_n && half_job_switch) assume (state == STATE_IDLE && !half_half_start);
   end
 
   // ===========================================================================
@@ -254,16 +240,26 @@ module ptd_formal_siso_array
   // ===========================================================================
   // The checks of ptd_siso_array_formal, so that a proof may lean on them. A
   // cycle with the enable low never ends a run.
+  logic en_ctl;
+
+  assign en_ctl = dut.u_siso_array.en_ctl;
+
   always_comb begin
     if (rst_n) begin
-      if (state == STATE_RUN && !dut.en_ctl) begin
-        a_stall_stays : assert (!(dut.beats_done && dut.held_count_next == '0));
+      if (state == STATE_RUN && !en_ctl) begin
+        a_stall_stays :
+        assert (!(dut.u_siso_array.beats_done && dut.u_siso_array.held_count_next == '0));
       end
-      a_engine_enable : assert (dut.engine_en == {ENGINES{dut.en_ctl}});
-      a_held_empty : assert (state == STATE_RUN || state == STATE_CLEAR || dut.held_count == '0);
-      a_buffer_bound : assert (dut.held_count <= 2'd2 && dut.beat_count <= 2'd2);
-      a_pairs_last : assert (dut.pairs == '0 || dut.pairs_last == dut.pairs - 1'b1);
-      a_pairs_taken : assert (state != STATE_RUN || dut.pairs_taken <= dut.pairs);
+      a_engine_enable : assert (dut.u_siso_array.engine_en == {ENGINES{en_ctl}});
+      a_held_empty :
+      assert (state == STATE_RUN || state == STATE_CLEAR || dut.u_siso_array.held_count == '0);
+      a_buffer_bound :
+      assert (dut.u_siso_array.held_count <= 2'd2 && dut.u_siso_array.beat_count <= 2'd2);
+      a_pairs_last :
+      assert (dut.u_siso_array.pairs == '0 ||
+              dut.u_siso_array.pairs_last == dut.u_siso_array.pairs - 1'b1);
+      a_pairs_taken :
+      assert (state != STATE_RUN || dut.u_siso_array.pairs_taken <= dut.u_siso_array.pairs);
     end
   end
 
@@ -274,21 +270,22 @@ module ptd_formal_siso_array
   logic [ENGINES-1:0] seen_any;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || dut.run_start) begin
+    if (!rst_n || dut.u_siso_array.run_start) begin
       seen_enabled <= '0;
       seen_any     <= '0;
     end else if (state == STATE_RUN) begin
-      seen_enabled <= seen_enabled | (dut.engine_done & {ENGINES{dut.en_ctl}});
-      seen_any     <= seen_any | dut.engine_done;
+      seen_enabled <= seen_enabled | (dut.u_siso_array.engine_done & {ENGINES{en_ctl}});
+      seen_any     <= seen_any | dut.u_siso_array.engine_done;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_seen_rule : assert (dut.done_seen == seen_enabled || dut.done_seen == seen_any);
+      a_seen_rule :
+      assert (dut.u_siso_array.done_seen == seen_enabled || dut.u_siso_array.done_seen == seen_any);
       a_seen_order : assert ((seen_enabled & ~seen_any) == '0);
       if (state == STATE_RUN) begin
-        a_seen_held : assert ((seen_any & ~seen_enabled & ~dut.engine_done) == '0);
+        a_seen_held : assert ((seen_any & ~seen_enabled & ~dut.u_siso_array.engine_done) == '0);
       end
     end
   end
@@ -302,16 +299,17 @@ module ptd_formal_siso_array
   // ended.
   logic [ENGINES-1:0] busy;
 
-  assign busy = dut.engine_busy;
+  assign busy = dut.u_siso_array.engine_busy;
 
   always_comb begin
     if (rst_n) begin
-      a_start_idle : assert ((dut.engine_start & dut.engine_rst_n & busy) == '0);
-      a_done_busy : assert ((dut.engine_done & ~busy) == '0);
+      a_start_idle :
+      assert ((dut.u_siso_array.engine_start & dut.u_siso_array.engine_rst_n & busy) == '0);
+      a_done_busy : assert ((dut.u_siso_array.engine_done & ~busy) == '0);
       a_idle_engines : assert (!(state == STATE_IDLE || state == STATE_FLUSH) || busy == '0);
-      a_active_busy : assert ((busy & ~dut.engine_active) == '0);
+      a_active_busy : assert ((busy & ~dut.u_siso_array.engine_active) == '0);
       a_first_beat :
-      assert (state != STATE_RUN || dut.pairs_taken != '0 || (busy | seen_any) == '0);
+      assert (state != STATE_RUN || dut.u_siso_array.pairs_taken != '0 || (busy | seen_any) == '0);
       a_seen_idle : assert (state != STATE_RUN || (seen_enabled & busy) == '0);
     end
   end

@@ -16,7 +16,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang --top ptd_siso_array_formal ptd_pkg.sv ptd_array_pkg.sv ptd_siso_pkg.sv ptd_half_if.sv ptd_siso_ctl_if.sv ptd_llr_rd_if.sv ptd_ext_rd_if.sv ptd_ext_wr_if.sv ptd_ram_1r1w.sv ptd_array_fetch.sv ptd_array_pool.sv ptd_array_rowbuf.sv ptd_array_tail.sv ptd_siso_array.sv ptd_siso_engine_stub.sv ptd_formal_calm.sv ptd_siso_array_formal.sv
+read_slang --top ptd_siso_array_formal ptd_pkg.sv ptd_array_pkg.sv ptd_siso_pkg.sv ptd_half_if.sv ptd_siso_ctl_if.sv ptd_llr_rd_if.sv ptd_ext_rd_if.sv ptd_ext_wr_if.sv ptd_ram_1r1w.sv ptd_array_fetch.sv ptd_array_pool.sv ptd_array_rowbuf.sv ptd_array_tail.sv ptd_siso_array.sv ptd_siso_array_flat.sv ptd_siso_engine_stub.sv ptd_formal_calm.sv ptd_siso_array_formal.sv
 hierarchy -top ptd_siso_array_formal
 setundef -undriven -anyseq
 prep -top ptd_siso_array_formal
@@ -38,6 +38,7 @@ opt -full
 ../rtl/ptd_array_rowbuf.sv
 ../rtl/ptd_array_tail.sv
 ../rtl/ptd_siso_array.sv
+../syn/ptd_siso_array_flat.sv
 ptd_siso_engine_stub.sv
 ptd_formal_calm.sv
 ptd_siso_array_formal.sv
