@@ -1167,12 +1167,12 @@ engines, row buffers, boundary pool and tail unit replaced by the stubs of
 from an input, which both copies of the miter share, and puts every signal
 that a stub reads on an output, which the miter compares. A passing proof
 therefore also shows that the real units would see the same inputs in both
-copies, so they would give the same outputs. The engine stub
-(``formal/ptd_siso_engine_busy_stub.sv``) keeps the busy rule of the engine
-in the same code,
-changes ``done`` only in a cycle with the enable high, and raises it only
-where busy is high after that cycle. The rule for ``done`` is proven on
-``ptd_siso_engine`` by ``ptd_formal_siso_engine`` (section 6.3). The harness
+copies, so they would give the same outputs. The engine stub is the one of
+section 6.3, and the harness holds its ``done_next`` low unless busy is high
+after the cycle, so ``done`` changes only in a cycle with the enable high
+and rises only where busy is high after that cycle. The rule for ``done`` is
+proven on ``ptd_siso_engine`` by ``ptd_formal_siso_engine`` (section 6.3).
+The harness
 holds reset for three cycles, compares the outputs from the cycle after it,
 and assumes that a job switch comes only while the array is idle and never
 with a half-iteration start (``a_switch_idle`` of ``ptd_siso_array_chk``).
@@ -1192,8 +1192,8 @@ one row took about 5 s and 0.1 GB. Four runs were made by hand on scratch
 copies to show that the proof can fail. With ``done_seen`` shared as well,
 M52 fails at step 8. A copy whose ready ignores the job switch fails at
 step 3, and a copy whose ``ctl.done`` ignores the write-queue idle fails at
-step 6. With the engine stub of the run-end proof, whose
-``done`` may rise while the engine is idle, the M53 proof fails at step 4.
+step 6. With ``done_next`` left free, so that ``done`` may rise while the
+engine is idle, the M53 proof fails at step 4.
 abc pdr did not close M52 in 10 minutes on the miter without shared
 registers, nor in a few minutes on the shared one, where it passed frame 200
 without a result, which is why the ``share`` form uses k-induction.

@@ -24,15 +24,13 @@ lint_off -rule DECLFILENAME -file "*formal/ptd_jq_qpp_stub.sv"
 lint_off -rule UNDRIVEN -file "*formal/ptd_jq_qpp_stub.sv"
 
 // The engine stub stands in for ptd_siso_engine in the same way, and its
-// undriven outputs are free inputs of the proof
+// outputs are free inputs of the run-end proof or driven by the array miter
 lint_off -rule DECLFILENAME -file "*formal/ptd_siso_engine_stub.sv"
 lint_off -rule UNDRIVEN -file "*formal/ptd_siso_engine_stub.sv"
 
 // The stubs of the array miter stand in for their units in the same way,
 // and the harness drives their outputs
 lint_off -rule DECLFILENAME -file "*formal/ptd_array_*_stub.sv"
-lint_off -rule DECLFILENAME -file "*formal/ptd_siso_engine_busy_stub.sv"
-lint_off -rule UNDRIVEN -file "*formal/ptd_siso_engine_busy_stub.sv"
 
 // The array package also serves the units that the stubs replace
 lint_off -rule UNUSEDPARAM -file "*rtl/ptd_array_pkg.sv"

@@ -13,6 +13,6 @@ syn/ptd_siso_array_flat.sv
 formal/ptd_array_pool_stub.sv
 formal/ptd_array_rowbuf_stub.sv
 formal/ptd_array_tail_stub.sv
-formal/ptd_siso_engine_busy_stub.sv
+formal/ptd_siso_engine_stub.sv
 formal/ptd_formal_calm.sv
 formal/ptd_formal_siso_array.sv

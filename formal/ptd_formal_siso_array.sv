@@ -200,7 +200,6 @@ module ptd_formal_siso_array
   // Stub outputs
   // ===========================================================================
   for (genvar w = 0; w < ENGINES; w++) begin : g_free
-    assign dut.u_siso_array.g_engine[w].u_engine.done_next    = free_done_next[w];
     assign dut.u_siso_array.g_engine[w].u_engine.out_valid    = free_out_valid[w];
     assign dut.u_siso_array.g_engine[w].u_engine.out_addr     = free_out_addr[w];
     assign dut.u_siso_array.g_engine[w].u_engine.out_entry    = free_out_entry[w];
@@ -221,6 +220,17 @@ module ptd_formal_siso_array
   assign dut.u_siso_array.u_pool.bend_vec = free_bend_vec;
   assign dut.u_siso_array.u_tail.valid    = free_tail_valid;
   assign dut.u_siso_array.u_tail.beta     = free_tail_beta;
+
+  // The engine stub lets done rise while the engine is idle. Here done_next
+  // is held low unless busy is high after the cycle, which is the rule that
+  // ptd_formal_siso_engine proves of the engine.
+  for (genvar w = 0; w < ENGINES; w++) begin : g_done
+    logic busy_next;
+
+    assign busy_next = dut.u_siso_array.engine_start[w] ||
+                       (dut.u_siso_array.engine_busy[w] && !dut.u_siso_array.engine_done[w]);
+    assign dut.u_siso_array.g_engine[w].u_engine.done_next = free_done_next[w] && busy_next;
+  end
 
   // ===========================================================================
   // Controller
@@ -294,7 +304,7 @@ module ptd_formal_siso_array
   // ===========================================================================
   // Engine busy
   // ===========================================================================
-  // An engine is started only while idle, which the engine stub and the
+  // An engine is started only while idle, which the done rule above and the
   // proof of ptd_formal_siso_engine need. No engine is busy once the run has
   // ended.
   logic [ENGINES-1:0] busy;

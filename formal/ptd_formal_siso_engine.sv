@@ -4,8 +4,8 @@
 
 // Started only while idle, as the array does, an engine raises done only
 // while it is busy, and done changes only in a cycle with the enable high
-// or in reset. The stub of formal/ptd_siso_engine_busy_stub.sv relies on
-// both rules.
+// or in reset. The engine stub in the array miter (ptd_formal_siso_array)
+// relies on both rules.
 module ptd_formal_siso_engine
   import ptd_pkg::*;
   import ptd_siso_pkg::*;

@@ -5,7 +5,8 @@
 // Stands in for ptd_siso_engine under the same name. busy follows the rule of
 // the engine, and done is a register that changes only in a cycle with en
 // high, as the last flag of the scaling stage does. done_next and every other
-// output are never assigned, and the proof script turns them into free inputs.
+// output are never assigned. The run-end proof script turns them into free
+// inputs, and the array miter drives them from its own.
 module ptd_siso_engine
   import ptd_pkg::*;
   import ptd_siso_pkg::*;
