@@ -85,14 +85,26 @@ endif
 # 19 GB in the first iteration on one thread as on three.
 PTD_PIN_DENSE_UNITS = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_array_glue_flat \
                       ptd_ext_store_flat ptd_llr_store_flat
-PTD_COMPACT_UNITS   = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_ext_store_flat \
-                      ptd_llr_store_flat
+PTD_COMPACT_UNITS   = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_llr_store_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_PIN_DENSE_UNITS)),)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 ifneq ($(filter $(DESIGN_NAME),$(PTD_COMPACT_UNITS)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.55
+endif
+
+# The register-file pieces hold 96 and 176 small macros. With the default halo
+# the halos alone took most of the die, and the macro placer failed (no room
+# for the cells in the table RAM at 40 %, no annealing solution for the
+# extrinsic store at 30 %). Their pins sit on one edge, so a 2 um halo leaves
+# enough room for pin access.
+PTD_REGFILE_UNITS = ptd_agu_table_flat ptd_ext_store_flat
+ifneq ($(filter $(DESIGN_NAME),$(PTD_REGFILE_UNITS)),)
+export MACRO_PLACE_HALO = 2 2
+endif
+ifeq ($(DESIGN_NAME),ptd_ext_store_flat)
+export CORE_UTILIZATION = 25
 endif
 
 # The channel store is nearly all macro area with a few thousand cells along

@@ -32,9 +32,16 @@ create_clock -name io_clock -period $clk_period
 #                       synthesis (962 ps) left 1,548 endpoints failing hold
 #                       by up to 190 ps on the same parasitics, the worst at
 #                       the tail outputs.
+#   ptd_array_glue_flat 390 ps over 4,573 flops (365 to 418 ps) and 382 ps
+#                       over its 16 macros on the 148 um die, on placement
+#                       parasitics after clock-tree synthesis. Without it,
+#                       5,265 endpoints failed hold by up to 258 ps and hold
+#                       repair stopped at its buffer limit. With it, none
+#                       failed setup or hold on the same parasitics.
 set piece_latency {
-  ptd_derm_body_flat 220
-  ptd_llr_store_flat 760
+  ptd_derm_body_flat  220
+  ptd_llr_store_flat  760
+  ptd_array_glue_flat 390
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {
