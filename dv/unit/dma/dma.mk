@@ -39,7 +39,7 @@ DMA_TB := \
 	$(DMA_DIR)/ptd_dma_tb.sv
 
 DMA_VFLAGS := --binary --timing --assert --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique -j 0 \
+	--x-initial unique --x-assign unique -j $(JOBS) \
 	--top-module ptd_dma_tb -Mdir $(DMA_BUILD) -o Vptd_dma_tb
 
 # Each seed name maps to a number through cksum, below 2^31 for Verilator
