@@ -35,12 +35,20 @@ module ptd_derm_setup
     output logic    [    PHASE_W-1:0] start_phase
 );
 
-  localparam int unsigned STEP_W = 3;
   localparam int unsigned POS_W = NCB_W + 1;
   localparam int unsigned REM_BITS = NCB_W;
   localparam int unsigned REM_W = $clog2(REM_BITS + 1);
   localparam int unsigned PAT_STEP = 4;
   localparam int unsigned PAT_W = $clog2(PATTERN_W / PAT_STEP + 1);
+
+  typedef enum logic [2:0] {
+    STEP_IDLE,
+    STEP_SPAN,
+    STEP_START,
+    STEP_WINDOW,
+    STEP_SUBWIN,
+    STEP_PHASE
+  } step_e;
 
   // ===========================================================================
   // Sampled fields
@@ -66,7 +74,7 @@ module ptd_derm_setup
   // ===========================================================================
   // Geometry steps
   // ===========================================================================
-  logic [STEP_W-1:0] step_q;
+  step_e step_q;
   logic geo_busy_q;
   logic [1:0] log2m_q;
   k_t span_q;
@@ -80,13 +88,14 @@ module ptd_derm_setup
   logic [WIN_COUNT_W-1:0] win_auto;
   logic [1:0] log2m;
 
-  assign win_auto = (windows_q != '0) ? windows_q : ((k_q[3:0] == '0) ? 4'd8 : 4'd4);
+  assign win_auto = (windows_q != '0) ? windows_q :
+      ((k_q[3:0] == '0) ? WIN_COUNT_W'(8) : WIN_COUNT_W'(4));
   always_comb begin
     unique case (win_auto)
-      4'd1:    log2m = 2'd0;
-      4'd2:    log2m = 2'd1;
-      4'd4:    log2m = 2'd2;
-      default: log2m = 2'd3;
+      WIN_COUNT_W'(1): log2m = 2'd0;
+      WIN_COUNT_W'(2): log2m = 2'd1;
+      WIN_COUNT_W'(4): log2m = 2'd2;
+      default:         log2m = 2'd3;
     endcase
   end
 
@@ -113,15 +122,15 @@ module ptd_derm_setup
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       geo_busy_q  <= 1'b0;
-      step_q      <= '0;
+      step_q      <= STEP_IDLE;
       rem_count_q <= '0;
     end else if (start) begin
       geo_busy_q  <= 1'b1;
-      step_q      <= STEP_W'(1);
+      step_q      <= STEP_SPAN;
       rem_count_q <= '0;
     end else if (geo_busy_q) begin
-      if (step_q != STEP_W'(5)) begin
-        step_q <= step_q + STEP_W'(1);
+      if (step_q != STEP_PHASE) begin
+        step_q <= step_e'(step_q + 1'b1);
       end else if (rem_count_q != REM_W'(REM_BITS)) begin
         rem_count_q <= rem_count_q + REM_W'(1);
       end else begin
@@ -133,7 +142,7 @@ module ptd_derm_setup
   always_ff @(posedge clk) begin
     if (geo_busy_q) begin
       unique case (step_q)
-        STEP_W'(1): begin
+        STEP_SPAN: begin
           windows_eff <= win_auto;
           log2m_q     <= log2m;
           span_q      <= k_q >> log2m;
@@ -141,7 +150,7 @@ module ptd_derm_setup
           par_base_q  <= NCB_W'(k_q) + NCB_W'({memory_q, 1'b0});
           tpar_base_q <= NCB_W'(3 * k_q) + NCB_W'({memory_q, 1'b0});
         end
-        STEP_W'(2): begin
+        STEP_START: begin
           subwins <= SUBWIN_W'((span_q + k_t'(ROW_LANES - 1)) >> LANE_W);
           last_steps <= LEN_W'({1'b0, span_q[LANE_W-1:0] - LANE_W'(1)}) + LEN_W'(1);
           unit_count <= UNIT_W'({((span_q + k_t'(ROW_LANES - 1)) >> LANE_W), 1'b0} << log2m_q) +
@@ -163,14 +172,14 @@ module ptd_derm_setup
             kstep_q      <= '0;
           end
         end
-        STEP_W'(3): begin
+        STEP_WINDOW: begin
           start_window <= window_hit;
         end
-        STEP_W'(4): begin
+        STEP_SUBWIN: begin
           start_subwin <= SUBWIN_W'(offset >> LANE_W);
           sub_base_q   <= NCB_W'(starts_q[start_window]) + {offset[NCB_W-1:LANE_W], LANE_W'(0)};
         end
-        STEP_W'(5): begin
+        STEP_PHASE: begin
           if (rem_count_q == '0) begin
             start_phase <= '0;
             unique case (start_region)
@@ -263,6 +272,6 @@ module ptd_derm_setup
   assign done = !geo_busy_q && !pat_busy_q && !ext_busy_q;
 
   // start_pos is final once the remainder steps begin
-  assign pos_done = !geo_busy_q || (step_q == STEP_W'(5) && rem_count_q != '0);
+  assign pos_done = !geo_busy_q || (step_q == STEP_PHASE && rem_count_q != '0);
 
 endmodule

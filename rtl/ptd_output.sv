@@ -25,6 +25,7 @@ module ptd_output
 
   localparam int unsigned HD_WORD_W = 64;
   localparam int unsigned WORDS_BEAT = AXI_DATA_W / HD_WORD_W;
+  localparam int unsigned WORD_LANE_W = $clog2(WORDS_BEAT);
   localparam int unsigned WORD_W = $clog2(K_MAX / HD_WORD_W);
   localparam int unsigned WORD_COUNT_W = WORD_W + 1;
   localparam int unsigned BEAT_COUNT_W = $clog2(K_MAX / AXI_DATA_W) + 1;
@@ -58,7 +59,7 @@ module ptd_output
 
   assign words = WORD_COUNT_W'((job_q.k + k_t'(HD_WORD_W - 1)) >> $clog2(HD_WORD_W));
   assign beats = BEAT_COUNT_W'((job_q.k + k_t'(AXI_DATA_W - 1)) >> $clog2(AXI_DATA_W));
-  assign beat_first = (word_q[$clog2(WORDS_BEAT)-1:0] == '0);
+  assign beat_first = (word_q[WORD_LANE_W-1:0] == '0);
   assign word_issue = (state_q == OUT_RUN) && (word_q != words) && (!beat_first || credit_q != '0);
   assign reads_done = (word_q == words) && !read_q;
 
@@ -76,12 +77,11 @@ module ptd_output
 
   always_comb begin
     assembly_next = assembly_q;
-    assembly_next[read_word_q[$clog2(WORDS_BEAT)-1:0]] = hd_rd.data;
+    assembly_next[read_word_q[WORD_LANE_W-1:0]] = hd_rd.data;
   end
 
-  assign beat_push = read_q && ((read_word_q[$clog2(
-      WORDS_BEAT
-  )-1:0] == 2'(WORDS_BEAT - 1)) || (read_word_q == words - WORD_COUNT_W'(1)));
+  assign beat_push = read_q && ((read_word_q[WORD_LANE_W-1:0] == WORD_LANE_W'(WORDS_BEAT - 1)) ||
+                                (read_word_q == words - WORD_COUNT_W'(1)));
 
   beat_t [FIFO_DEPTH-1:0] fifo_q;
   logic [$clog2(FIFO_DEPTH)-1:0] fifo_wptr_q;
