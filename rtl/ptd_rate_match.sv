@@ -2,12 +2,6 @@
 // ptd_rate_match.sv : circular-buffer scan, puncturing and bit packing
 // =============================================================================
 
-// The scan reads one 64-position word per cycle from k0 on, wrapping after
-// the word that holds Ncb - 1, and keeps the transmitted positions until E
-// bits have been sent. The transmit mask depends only on the position, so the
-// bits of each word are counted two cycles after its read is issued. The scan
-// stops there and the two words issued since are dropped. The compaction and
-// packing behind it run on without a gap between jobs.
 module ptd_rate_match
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
@@ -174,6 +168,8 @@ module ptd_rate_match
   logic               read_last;
   logic [PHASE_W-1:0] read_phase;
 
+  // The bits of a word are counted two cycles after its read, so the scan
+  // runs two words past E. Those words are dropped here and in the select stage.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid <= 1'b0;

@@ -2,9 +2,6 @@
 // ptd_rm_compact.sv : gather the selected bits of a 64-position word
 // =============================================================================
 
-// Each selected bit moves down by the number of unselected positions below
-// it. The move is made in six steps, by bit 0 of that count first and bit 5
-// last, and no two bits meet in any step. The side field travels alongside.
 module ptd_rm_compact
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
@@ -111,6 +108,8 @@ module ptd_rm_compact
   // ===========================================================================
   // Shift network
   // ===========================================================================
+  // Each selected bit moves down by the unselected positions below it, by bit 0
+  // of that count first. No two bits meet in any step.
   cb_word_t moved;
 
   always_comb begin

@@ -2,10 +2,6 @@
 // ptd_rm_setup.sv : puncture pattern and phases for each buffer
 // =============================================================================
 
-// For a word of 64 positions starting at 64 w >= K + 2m, bit j is sent when
-// pattern bit phase + j is set, with phase = (64 w - K - 2m) mod PUNCT_PERIOD.
-// The pattern is PUNCT_MASK repeated with the period. Remainders come from a
-// restoring reduction, one shifted period per cycle.
 module ptd_rm_setup
   import ptd_pkg::*;
   import ptd_enc_pkg::*;
@@ -111,6 +107,9 @@ module ptd_rm_setup
   // ===========================================================================
   // Remainders
   // ===========================================================================
+  // Bit j of the word at 64 w >= K + 2m is sent when pattern bit phase + j is
+  // set, with phase = (64 w - K - 2m) mod PUNCT_PERIOD. The remainders take a
+  // restoring reduction of one shifted period per cycle.
   always_ff @(posedge clk) begin
     if (start) begin
       divisor <= wide_t'(punct_period) << (STEPS - 1);
