@@ -78,7 +78,7 @@ module ptd_derm
   logic [WIN_COUNT_W-1:0] windows_eff;
   logic [SUBWIN_W-1:0] subwins;
   logic [LEN_W-1:0] last_steps;
-  logic [2:0] two_m;
+  logic [TWO_M_W-1:0] two_m;
   logic [PHASE_W-1:0] period_ext;
   logic [UNIT_W-1:0] unit_count;
   logic [PATTERN_W-1:0] pattern;

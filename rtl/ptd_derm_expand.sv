@@ -19,7 +19,7 @@ module ptd_derm_expand
     input logic        [PATTERN_W-1:0] pattern,
     input logic signed [          2:0] in_shift,
     input logic                        combine,
-    input logic        [          2:0] two_m,
+    input logic        [  TWO_M_W-1:0] two_m,
 
     // chunks from the walk
     input  logic   chunk_valid,

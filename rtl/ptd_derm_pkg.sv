@@ -17,6 +17,7 @@ package ptd_derm_pkg;
   localparam int unsigned SUBWIN_W = 8;
   localparam int unsigned SLOT_W = 5;
   localparam int unsigned UNIT_W = 10;
+  localparam int unsigned TWO_M_W = 3;
 
   typedef logic [ROW_LANES-1:0][LLR_IN_W-1:0] lanes_t;
   typedef logic [TAIL_LLRS-1:0][LLR_IN_W-1:0] tail_t;

@@ -24,7 +24,7 @@ module ptd_derm_setup
     output logic    [WIN_COUNT_W-1:0] windows_eff,
     output logic    [   SUBWIN_W-1:0] subwins,
     output logic    [      LEN_W-1:0] last_steps,
-    output logic    [            2:0] two_m,
+    output logic    [    TWO_M_W-1:0] two_m,
     output logic    [    PHASE_W-1:0] period_ext,
     output logic    [     UNIT_W-1:0] unit_count,
     output logic    [  PATTERN_W-1:0] pattern,

@@ -20,7 +20,7 @@ module ptd_derm_walk
     input logic [WIN_COUNT_W-1:0] windows,
     input logic [   SUBWIN_W-1:0] subwins,
     input logic [      LEN_W-1:0] last_steps,
-    input logic [            2:0] two_m,
+    input logic [    TWO_M_W-1:0] two_m,
     input logic [    PHASE_W-1:0] period_ext,
     input logic [     UNIT_W-1:0] unit_count,
     input ncb_t                   k0,

@@ -10,13 +10,13 @@ module ptd_derm_wb
     input logic rst_n,
 
     // control
-    input  logic        start,
-    input  addr_t       harq_addr,
-    input  ncb_t        ncb,
-    input  logic  [2:0] two_m,
-    output logic        done,
-    output logic        err,
-    output logic  [1:0] resp,
+    input  logic                start,
+    input  addr_t               harq_addr,
+    input  ncb_t                ncb,
+    input  logic  [TWO_M_W-1:0] two_m,
+    output logic                done,
+    output logic                err,
+    output logic  [        1:0] resp,
 
     // chunks from the walk
     input  logic                    chunk_valid,
