@@ -5,7 +5,11 @@
 module ptd_derm_chk
   import ptd_pkg::*;
 #(
-    parameter bit HARQ_EN = 1'b1
+    parameter bit          HARQ_EN      = 1'b1,
+    parameter int unsigned ROWS_DEPTH   = 4,
+    parameter int unsigned ROWS_COUNT_W = $clog2(ROWS_DEPTH) + 1,
+    parameter int unsigned IN_COUNT_W   = 8,
+    parameter int unsigned HARQ_COUNT_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,25 +60,23 @@ module ptd_derm_chk
     input logic wb_note,
 
     // internal FIFOs and sequencer
-    input logic [          2:0] rows_count,
-    input logic [          1:0] rows_push,
-    input logic                 rows_pop,
-    input logic                 rows_re,
-    input logic [CH_BANK_W-1:0] rows_rbank,
-    input logic [ CH_ROW_W-1:0] rows_rrow,
-    input logic                 rows_read_pending,
-    input logic [CH_BANK_W-1:0] rows_read_bank,
-    input logic [ CH_ROW_W-1:0] rows_read_row,
-    input logic                 rows_write_pending,
-    input logic [CH_BANK_W-1:0] rows_write_bank,
-    input logic [ CH_ROW_W-1:0] rows_write_row,
-    input logic [          5:0] in_consume,
-    input logic [          7:0] in_avail,
-    input logic [          5:0] harq_consume,
-    input logic [          7:0] harq_avail
+    input logic [ROWS_COUNT_W-1:0] rows_count,
+    input logic [             1:0] rows_push,
+    input logic                    rows_pop,
+    input logic                    rows_re,
+    input logic [   CH_BANK_W-1:0] rows_rbank,
+    input logic [    CH_ROW_W-1:0] rows_rrow,
+    input logic                    rows_read_pending,
+    input logic [   CH_BANK_W-1:0] rows_read_bank,
+    input logic [    CH_ROW_W-1:0] rows_read_row,
+    input logic                    rows_write_pending,
+    input logic [   CH_BANK_W-1:0] rows_write_bank,
+    input logic [    CH_ROW_W-1:0] rows_write_row,
+    input logic [    BEAT_OFS_W:0] in_consume,
+    input logic [  IN_COUNT_W-1:0] in_avail,
+    input logic [    BEAT_OFS_W:0] harq_consume,
+    input logic [HARQ_COUNT_W-1:0] harq_avail
 );
-
-  localparam int unsigned ROWS_DEPTH = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -239,11 +241,11 @@ module ptd_derm_chk
   else $error("derm: row FIFO underflow");
 
   a_in_underflow :
-  assert property (8'(in_consume) <= in_avail)
+  assert property (IN_COUNT_W'(in_consume) <= in_avail)
   else $error("derm: input stream consumed past its bytes");
 
   a_harq_underflow :
-  assert property (8'(harq_consume) <= harq_avail)
+  assert property (HARQ_COUNT_W'(harq_consume) <= harq_avail)
   else $error("derm: HARQ stream consumed past its bytes");
 
   a_rmw_hazard :
@@ -261,7 +263,9 @@ module ptd_derm_chk
 endmodule
 
 bind ptd_derm ptd_derm_chk #(
-    .HARQ_EN(HARQ_EN)
+    .HARQ_EN     (HARQ_EN),
+    .IN_COUNT_W  (IN_COUNT_W),
+    .HARQ_COUNT_W(HARQ_COUNT_W)
 ) u_derm_chk (
     .clk               (clk),
     .rst_n             (rst_n),
