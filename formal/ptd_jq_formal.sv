@@ -617,6 +617,7 @@ module ptd_jq_formal
   logic                                           req_pending;
   logic      [XFER_BEATS_W-1:0]                   xfer_beats;
   ring_idx_t                                      push_index;
+  ring_idx_t [       RINGS-1:0]                   fetch_mask;
 
   ring_idx_t [       RINGS-1:0][ QUEUE_DEPTH-1:0] entry_index;
   logic      [       RINGS-1:0][ QUEUE_DEPTH-1:0] entry_err;
@@ -658,6 +659,7 @@ module ptd_jq_formal
   assign req_pending   = dut.u_fetch.req_pending;
   assign xfer_beats    = dut.u_fetch.beats;
   assign push_index    = dut.u_fetch.push_index;
+  assign fetch_mask    = dut.u_fetch.size_mask;
 
   // The two ring instances differ only in name
   `define PTD_JQ_RING_STATE(RING, UNIT) \
@@ -883,6 +885,9 @@ module ptd_jq_formal
                 ring_idx_t'(entry_fill[ring]) + claimed[ring]);
         if (reset_seen[ring]) begin
           a_reset_seen : assert (regs.ring_cons[ring] == '0 && fetch_index[ring] == '0);
+        end
+        if (enable[ring] || regs.ring_active[ring]) begin
+          a_fetch_mask : assert (fetch_mask[ring] == size_mask[ring]);
         end
 
         a_queue_fill :

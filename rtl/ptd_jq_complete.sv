@@ -65,8 +65,17 @@ module ptd_jq_complete
   localparam int unsigned REC_FLIPS = CPL_STATS * 8 + 16;
   localparam int unsigned REC_PHASE = CPL_PHASE * 8 + 31;
 
+  // ===========================================================================
+  // Ring-size mask
+  // ===========================================================================
+  // The mask is registered to keep CPL_SIZE off the ring-full path to
+  // done_ready. It lags the register by one cycle, which is safe because
+  // CPL_SIZE is written only while no ring is enabled and the queue is idle.
   ring_idx_t size_mask;
-  assign size_mask = ~(RING_IDX_W'('1) << cpl_size);
+
+  always_ff @(posedge clk) begin
+    size_mask <= ~(RING_IDX_W'('1) << cpl_size);
+  end
 
   // ===========================================================================
   // Record buffer

@@ -71,6 +71,20 @@ module ptd_jq_fetch
   assign current = transfer[head];
 
   // ===========================================================================
+  // Ring-size masks
+  // ===========================================================================
+  // The masks are registered to keep the SIZE registers off the decision and
+  // push paths. Each lags its register by one cycle, which is safe because
+  // SIZE is written only while its ring is neither enabled nor active.
+  ring_idx_t [RINGS-1:0] size_mask;
+
+  always_ff @(posedge clk) begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      size_mask[ring] <= ~(RING_IDX_W'('1) << ring_size[ring]);
+    end
+  end
+
+  // ===========================================================================
   // Transfer decision
   // ===========================================================================
   ring_idx_t [RINGS-1:0]              fetch_index;
@@ -85,9 +99,8 @@ module ptd_jq_fetch
 
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
-      automatic ring_idx_t size_mask = ~(RING_IDX_W'('1) << ring_size[ring]);
-      automatic ring_idx_t waiting = (ring_prod[ring] - fetch_index[ring]) & size_mask;
-      automatic ring_idx_t to_end = (~fetch_index[ring] & size_mask) + 1'b1;
+      automatic ring_idx_t waiting = (ring_prod[ring] - fetch_index[ring]) & size_mask[ring];
+      automatic ring_idx_t to_end = (~fetch_index[ring] & size_mask[ring]) + 1'b1;
       automatic ring_idx_t count = RING_IDX_W'(BURST_DESCS);
       if (waiting < count) count = waiting;
       if (to_end < count) count = to_end;
@@ -130,7 +143,7 @@ module ptd_jq_fetch
   assign fail         = beat_keep && desc_rd.data_err;
   assign desc_end     = beat_keep && !desc_rd.data_err && beats[BEAT_W-1:0] == '1;
   assign desc_number  = COUNT_W'(beats >> BEAT_W);
-  assign current_mask = ~(RING_IDX_W'('1) << ring_size[current.ring]);
+  assign current_mask = size_mask[current.ring];
   assign push_index   = (current.first + RING_IDX_W'(desc_number)) & current_mask;
   assign fail_next    = (push_index + 1'b1) & current_mask;
 
@@ -169,7 +182,6 @@ module ptd_jq_fetch
       if (beat_take) beats <= desc_rd.data_last ? '0 : beats + 1'b1;
 
       for (int ring = 0; ring < RINGS; ring++) begin
-        automatic ring_idx_t size_mask = ~(RING_IDX_W'('1) << ring_size[ring]);
         automatic logic [ROOM_W-1:0] room_add = '0;
         automatic logic [ROOM_W-1:0] room_sub = ROOM_W'(queue_pop[ring]);
 
@@ -182,9 +194,10 @@ module ptd_jq_fetch
           if (rewind[ring]) begin
             fetch_index[ring] <= fail_next;
           end else if (decide && next_ring == ring_e'(ring)) begin
-            fetch_index[ring] <= (fetch_index[ring] + RING_IDX_W'(ring_count[ring])) & size_mask;
+            fetch_index[ring] <= (fetch_index[ring] + RING_IDX_W'(ring_count[ring])) &
+                size_mask[ring];
           end
-          if (push_valid[ring]) ring_cons[ring] <= (ring_cons[ring] + 1'b1) & size_mask;
+          if (push_valid[ring]) ring_cons[ring] <= (ring_cons[ring] + 1'b1) & size_mask[ring];
         end
 
         if (decide && next_ring == ring_e'(ring)) room_add = ROOM_W'(ring_count[ring]);

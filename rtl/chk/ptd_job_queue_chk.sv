@@ -50,6 +50,7 @@ module ptd_job_queue_chk
     input ring_idx_t [1:0]                  ring_cons,
     input logic      [1:0]                  ring_reset,
     input logic      [1:0]                  ring_active,
+    input ring_idx_t [1:0]                  fetch_mask,
 
     // fetch events
     input logic                                issue,
@@ -76,6 +77,7 @@ module ptd_job_queue_chk
     input ring_idx_t                   cpl_prod,
     input ring_idx_t                   cpl_cons,
     input logic                        cpl_reset,
+    input ring_idx_t                   cpl_size_mask,
     input logic                        irq
 );
 
@@ -199,6 +201,12 @@ module ptd_job_queue_chk
     // a moved ring never receives a read of its old place
     reset_when_quiet :
     assert property (@(posedge clk) disable iff (!rst_n) ring_reset[ring] |-> !ring_active[ring]);
+    // fetch mask current while the ring is in use
+    fetch_mask_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_enable[ring] || ring_active[ring] || push_valid[ring] ||
+        (issue && issue_ring == ring_e'(ring)) |->
+        fetch_mask[ring] == size_mask[ring]);
   end
 
   one_push :
@@ -302,6 +310,12 @@ module ptd_job_queue_chk
     end
   end
 
+  // completion mask current while anything is in flight
+  cpl_mask_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|ring_enable) || inflight != '0 || records_held != '0 || taken || record_done |->
+      cpl_size_mask == cpl_mask);
+
   prod_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n) (cpl_prod & ~cpl_mask) == '0);
   take_not_full :
@@ -372,6 +386,7 @@ bind ptd_job_queue ptd_job_queue_chk #(
     .ring_cons     (regs.ring_cons),
     .ring_reset    (regs.ring_reset),
     .ring_active   (regs.ring_active),
+    .fetch_mask    (u_fetch.size_mask),
     .issue         (issue),
     .issue_ring    (issue_ring),
     .issue_first   (issue_first),
@@ -394,5 +409,6 @@ bind ptd_job_queue ptd_job_queue_chk #(
     .cpl_prod      (regs.cpl_prod),
     .cpl_cons      (regs.cpl_cons),
     .cpl_reset     (regs.cpl_reset),
+    .cpl_size_mask (u_complete.size_mask),
     .irq           (irq)
 );
