@@ -967,6 +967,11 @@ Invariant                                Meaning
                                          transfers, at most QUEUE_DEPTH
 ``a_reset_seen``                         After a BASE or SIZE write, CONS and the
                                          fetch index are zero
+``a_fetch_mask``                         The registered size mask of a ring equals
+                                         the mask of its SIZE while the ring is
+                                         enabled or active (in the checker,
+                                         ``fetch_mask_current`` of
+                                         ``ptd_job_queue_chk``)
 ``a_queue_fill``                         Prefetch queue fill and pointers agree, at
                                          most QUEUE_DEPTH
 ``a_reader``                             The row reader, the capture and the
@@ -1014,6 +1019,12 @@ ring of each finished job and the path for encode jobs without the encoder)
 and the interrupt unit outside the proofs. ``ptd_jq_retire_chk`` covers the
 wiring end to end in simulation. The interrupt unit is checked by
 ``tb_jq`` and by the interrupt reference of the top-level testbench.
+
+The completion harness rewrites CPL_SIZE with the task's own value, so the
+registered mask of ``ptd_jq_complete`` never lags a real size change in the
+proofs. ``cpl_mask_current`` in ``ptd_job_queue_chk`` checks it in
+simulation whenever a ring is enabled or a descriptor, job or record is in
+flight.
 
 6.3 SISO array
 --------------
