@@ -68,9 +68,10 @@ module ptd_jq_complete
   // ===========================================================================
   // Ring-size mask
   // ===========================================================================
-  // The mask is registered to keep CPL_SIZE off the ring-full path to
-  // done_ready. It lags the register by one cycle, which is safe because
-  // CPL_SIZE is written only while no ring is enabled and the queue is idle.
+  // Registered to keep CPL_SIZE off the ring-full path to done_ready. It is
+  // loaded in every cycle, reset included, and lags CPL_SIZE by one cycle.
+  // CPL_SIZE is written only while no ring is enabled and the queue is idle,
+  // and no ring can be enabled in the cycle after that write or a reset.
   ring_idx_t size_mask;
 
   always_ff @(posedge clk) begin

@@ -73,9 +73,10 @@ module ptd_jq_fetch
   // ===========================================================================
   // Ring-size masks
   // ===========================================================================
-  // The masks are registered to keep the SIZE registers off the decision and
-  // push paths. Each lags its register by one cycle, which is safe because
-  // SIZE is written only while its ring is neither enabled nor active.
+  // Registered to keep the SIZE registers off the decision and push paths.
+  // Each is loaded in every cycle, reset included, and lags its SIZE by one
+  // cycle. SIZE is written only while its ring is neither enabled nor active,
+  // and the ring cannot be enabled in the cycle after that write or a reset.
   ring_idx_t [RINGS-1:0] size_mask;
 
   always_ff @(posedge clk) begin
