@@ -1062,7 +1062,7 @@ makes ``a_done_busy`` fail, in a run made by hand.
 -----------
 
 The job-queue tasks of the last ``make -j2 formal`` run, on the harnesses
-in their current form, are listed below. The whole target, with the 14 QPP
+before ``a_fetch_mask`` was added, are listed below. The whole target, with the 14 QPP
 tasks (all PASS, depth 49 to 78, 33 to 138 s each), took about 690 s of wall
 time on a shared machine with a load of 11 to 13. Each engine run is
 single-threaded. The array task ``stall`` and the engine task ``done_busy``,
@@ -1078,6 +1078,10 @@ Task               Harness       Ring        Engine       Depth     Time (s)
 ``cpl4``           completion    4           bmc3         25        57
 ``cpl_live2``      completion    2           pdr          any       135
 =================  ============  ==========  ===========  ========  ========
+
+With ``a_fetch_mask`` added, the six tasks passed again, run one at a time
+(``fetch2`` 9 s, ``fetch4`` 13 s, ``fetch_live2`` 34 s, ``cpl2`` 29 s,
+``cpl4`` 15 s and ``cpl_live2`` 69 s).
 
 The fetch tasks hold at every depth. SymbiYosys checks the first three cycles
 from reset, then shows that any three consecutive cycles that meet every

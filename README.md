@@ -143,7 +143,7 @@ section number without a document refers to the interface specification.
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
 | Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit 02b03d8 with 245 top-level runs | 98.21 % of lines (933 of 950 points), 98.72 % of branches (1,694 of 1,716), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
-| Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 31 invariants) on rings of 2 (32 s) and on rings of 2 and 4 (52 s) | proof | `make formal` |
+| Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 32 invariants) on rings of 2 (32 s, 9 s alone) and on rings of 2 and 4 (52 s, 13 s alone) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | SISO array with stub engines: a cycle with the enable low never ends a run; controller switches jobs only while the array is idle | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 8, 5 invariants), 12 s | proof | `make formal` |
@@ -245,7 +245,7 @@ ptd_enc_output_flat       FAIL no kept reports
   flight, one checker per ring, rings of 2 and 4), with the QPP test as a
   stub and registers without reset starting at zero. A ring of 2 holds at
   most one descriptor from CONS to PROD - 1, so only the task on rings of 4
-  has two transfers of one ring in flight. Ten of the 31 invariants of the
+  has two transfers of one ring in flight. Ten of the 32 invariants of the
   fetch induction speak of the proof's own descriptors, read model or QPP
   stub and have no counterpart in `ptd_jq_fetch_chk`. Fetch progress is
   proven only to depth 60, with the environment cooperative within 6 cycles
