@@ -254,7 +254,10 @@ ptd_enc_output_flat       FAIL no kept reports
   between the fetch and completion parts inside `ptd_job_queue` is checked
   only in simulation, by `ptd_jq_retire_chk`, and the interrupt unit only by
   `make test-jq` and the interrupt reference of the top-level runs (Test
-  Plan sections 6.2 and 6.4).
+  Plan sections 6.2 and 6.4). The completion harness never changes
+  CPL_SIZE, so the registered ring-size mask of `ptd_jq_complete` is checked
+  against a size change only in simulation, by `cpl_mask_current` in
+  `ptd_job_queue_chk`.
 * `make synth` of the full top ran on tree 0b7dca7. Later commits changed
   the synthesizable RTL only in line breaks and comments, so its netlist is
   that of this release. It meets 450 MHz before placement with +476.4 ps. The
