@@ -967,6 +967,11 @@ Invariant                                Meaning
                                          transfers, at most QUEUE_DEPTH
 ``a_reset_seen``                         After a BASE or SIZE write, CONS and the
                                          fetch index are zero
+``a_fetch_mask``                         The registered size mask of a ring equals
+                                         the mask of its SIZE while the ring is
+                                         enabled or active (in the checker,
+                                         ``fetch_mask_current`` of
+                                         ``ptd_job_queue_chk``)
 ``a_queue_fill``                         Prefetch queue fill and pointers agree, at
                                          most QUEUE_DEPTH
 ``a_reader``                             The row reader, the capture and the
@@ -1015,6 +1020,12 @@ and the interrupt unit outside the proofs. ``ptd_jq_retire_chk`` covers the
 wiring end to end in simulation. The interrupt unit is checked by
 ``tb_jq`` and by the interrupt reference of the top-level testbench.
 
+The completion harness rewrites CPL_SIZE with the task's own value, so the
+registered mask of ``ptd_jq_complete`` never lags a real size change in the
+proofs. ``cpl_mask_current`` in ``ptd_job_queue_chk`` checks it in
+simulation whenever a ring is enabled or a descriptor, job or record is in
+flight.
+
 6.3 SISO array
 --------------
 
@@ -1053,7 +1064,7 @@ makes ``a_done_busy`` fail, in a run made by hand.
 -----------
 
 The job-queue tasks of the last ``make -j2 formal`` run, on the harnesses
-in their current form, are listed below. The whole target, with the 14 QPP
+before ``a_fetch_mask`` was added, are listed below. The whole target, with the 14 QPP
 tasks (all PASS, depth 49 to 78, 33 to 138 s each), took about 690 s of wall
 time on a shared machine with a load of 11 to 13. Each engine run is
 single-threaded. The array task ``stall`` and the engine task ``done_busy``,
@@ -1069,6 +1080,10 @@ Task               Harness       Ring        Engine       Depth     Time (s)
 ``cpl4``           completion    4           bmc3         25        57
 ``cpl_live2``      completion    2           pdr          any       135
 =================  ============  ==========  ===========  ========  ========
+
+With ``a_fetch_mask`` added, the six tasks passed again, run one at a time
+(``fetch2`` 9 s, ``fetch4`` 13 s, ``fetch_live2`` 34 s, ``cpl2`` 29 s,
+``cpl4`` 15 s and ``cpl_live2`` 69 s).
 
 The fetch tasks hold at every depth. SymbiYosys checks the first three cycles
 from reset, then shows that any three consecutive cycles that meet every

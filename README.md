@@ -143,7 +143,7 @@ section number without a document refers to the interface specification.
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
 | Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit 02b03d8 with 245 top-level runs | 98.21 % of lines (933 of 950 points), 98.72 % of branches (1,694 of 1,716), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
-| Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 31 invariants) on rings of 2 (32 s) and on rings of 2 and 4 (52 s) | proof | `make formal` |
+| Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 32 invariants) on rings of 2 (32 s, 9 s alone) and on rings of 2 and 4 (52 s, 13 s alone) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | SISO array with stub engines: a cycle with the enable low never ends a run; controller switches jobs only while the array is idle | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 8, 5 invariants), 12 s | proof | `make formal` |
@@ -153,7 +153,7 @@ section number without a document refers to the interface specification.
 | Deliberate test bug M51 with the miter started from any equal state | equivalent from every start in which both copies agree, SymbiYosys proof (abc pdr) of `ptd_formal_llr_scale` against its mutated copy, 165 s, 0.2 GB | proof | `scripts/run_mutants.sh build/mutants 1 M51`, the script of `make mutants` |
 | Deliberate test bugs M52 and M53 in `ptd_siso_array` (control rows) | equivalent from reset, k-induction on the array with stub units against its mutated copy, with a controller that switches jobs only while the array is idle, about 5 s each | proof | `scripts/run_mutants.sh build/mutants 1 M52` and `M53` |
 | Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 28,219 (+278.3), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The expander is from tree ea64c15 (unchanged since), the two encoder core pieces from tree d8063b6, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
-| Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps; `ptd_job_queue` 42,634 (7,263, 14) +156.5 ps, port to port; `ptd_llr_store` 13,536 (199, 16) +672.1 ps, port to port | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
+| Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps; `ptd_job_queue` 42,332 (7,308, 14) +329.1 ps, port to port; `ptd_llr_store` 13,536 (199, 16) +672.1 ps, port to port | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,733 cells (147,688 flops, 399 macros), 285,837 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree 0b7dca7, whose synthesizable RTL is that of this release (synthesis 1 h 16 min and 5.7 GB peak, 1 h 24 min and 6.4 GB with the timing and unit reports, beside a layout and the tests), reports in `syn/signoff/ptd_top` |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,161 (18,534, 31), `u_agu` 73,184 (10,126, 96), `u_csr` 2,792 (317), `u_derm` 107,307 (9,036), `u_dma` 106,649 (18,424, 50), `u_ext_store` 45,320 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,682 (7,954, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 50,018 (3,578), `u_siso_array` glue 53,353 (5,950, 16), each of 8 engines about 70,950 (7,972) | | `make -C syn units`, part of `make synth` (`syn/signoff/ptd_top/units_1_synth.rpt`) |
 | Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` on the netlist of tree 0b7dca7 (6 min 12 s, 13.3 GB peak) |
@@ -207,14 +207,6 @@ ptd_enc_output_flat       FAIL no kept reports
 
 ## Known issues
 
-* `ptd_job_queue` uses 93 % of the period before placement under the port
-  budget of its layout, on the path from the CPL_SIZE register through the
-  ring-full compare to the ready of the done handshake (+156.5 ps, `make -C
-  syn synth DESIGN_NAME=ptd_job_queue_flat`). In the full top the same path
-  is register to register and passes. Registered ring-size masks in the
-  completion writer and the descriptor fetch take it to 85 % in unit
-  synthesis; that change is not in this release, and the layout of the unit
-  has not run on either.
 * The four-job throughput run with HARQ combining on every job reaches 1.107
   bits per cycle against 1.11, 55 cycles short (`throughput_harq`, listed in
   `dv/tests/known_fail.txt`), the best figure after two attempts. The first
@@ -253,7 +245,7 @@ ptd_enc_output_flat       FAIL no kept reports
   flight, one checker per ring, rings of 2 and 4), with the QPP test as a
   stub and registers without reset starting at zero. A ring of 2 holds at
   most one descriptor from CONS to PROD - 1, so only the task on rings of 4
-  has two transfers of one ring in flight. Ten of the 31 invariants of the
+  has two transfers of one ring in flight. Ten of the 32 invariants of the
   fetch induction speak of the proof's own descriptors, read model or QPP
   stub and have no counterpart in `ptd_jq_fetch_chk`. Fetch progress is
   proven only to depth 60, with the environment cooperative within 6 cycles
@@ -262,7 +254,10 @@ ptd_enc_output_flat       FAIL no kept reports
   between the fetch and completion parts inside `ptd_job_queue` is checked
   only in simulation, by `ptd_jq_retire_chk`, and the interrupt unit only by
   `make test-jq` and the interrupt reference of the top-level runs (Test
-  Plan sections 6.2 and 6.4).
+  Plan sections 6.2 and 6.4). The completion harness never changes
+  CPL_SIZE, so the registered ring-size mask of `ptd_jq_complete` is checked
+  against a size change only in simulation, by `cpl_mask_current` in
+  `ptd_job_queue_chk`.
 * `make synth` of the full top ran on tree 0b7dca7. Later commits changed
   the synthesizable RTL only in line breaks and comments, so its netlist is
   that of this release. It meets 450 MHz before placement with +476.4 ps. The
