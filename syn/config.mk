@@ -97,14 +97,17 @@ endif
 # The register-file pieces hold 96 and 176 small macros. With the default halo
 # the halos alone took most of the die, and the macro placer failed (no room
 # for the cells in the table RAM at 40 %, no annealing solution for the
-# extrinsic store at 30 %). Their pins sit on one edge, so a 2 um halo leaves
-# enough room for pin access.
+# extrinsic store at 30 %). The table RAM takes a 2 um halo. At 25 % with that
+# halo the extrinsic store left 97 cells that detailed placement could not
+# legalize in the gaps between its soft-output macros, so it takes 4 um at
+# 22 %.
 PTD_REGFILE_UNITS = ptd_agu_table_flat ptd_ext_store_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_REGFILE_UNITS)),)
 export MACRO_PLACE_HALO = 2 2
 endif
 ifeq ($(DESIGN_NAME),ptd_ext_store_flat)
-export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 4 4
+export CORE_UTILIZATION = 22
 endif
 
 # The channel store is nearly all macro area with a few thousand cells along
