@@ -294,10 +294,7 @@ module ptd_derm_tb
 
   // Procedural threads resume after the edge has updated the design, so they
   // sample on the falling edge and drive for the next rising edge.
-  initial begin
-    job_in.valid = 1'b0;
-    job_in.job   = '0;
-    @(posedge rst_n);
+  task automatic produce();
     for (int j = 0; j < jobs.size(); j++) begin
       repeat ($urandom % 4) @(negedge clk);
       @(negedge clk);
@@ -310,7 +307,7 @@ module ptd_derm_tb
       @(posedge clk);
       job_in.valid <= 1'b0;
     end
-  end
+  endtask
 
   // ===========================================================================
   // Consumer and checks
@@ -487,16 +484,11 @@ module ptd_derm_tb
     end
   end
 
-  initial begin
-    job_out.ready    = 1'b0;
-    dec.half         = 1'b0;
-    dec.re           = '0;
-    dec.row          = '0;
-    dec.release_half = 1'b0;
-    perf_checked     = 0;
-    early_tokens     = 0;
-    note_seen        = 1'b0;
-    @(posedge rst_n);
+  int retired;
+  int checked;
+  bit hold_ready;
+
+  task automatic consume();
     for (int j = 0; j < jobs.size(); j++) begin
       job_t got;
       job_t want;
@@ -504,7 +496,7 @@ module ptd_derm_tb
       bit early;
       d = jobs[j];
       @(negedge clk);
-      while (!job_out.valid) begin
+      while (!job_out.valid || hold_ready) begin
         @(negedge clk);
       end
       repeat ($urandom % 3) @(negedge clk);
@@ -513,6 +505,7 @@ module ptd_derm_tb
       @(posedge clk);
       job_out.ready <= 1'b0;
       progress = cycle;
+      retired++;
 
       // an early token gets its write-back outcome later
       early = (got.harq_state == HARQ_PENDING);
@@ -581,15 +574,242 @@ module ptd_derm_tb
         @(posedge clk);
         dec.release_half <= 1'b0;
       end
+      checked++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Reset under traffic
+  // ===========================================================================
+  localparam int unsigned QUIET_AFTER_RESET = 16;
+
+  string reset_at;
+  string reset_beat;
+  int    reset_cycles;
+  int    reset_job;
+  int    reset_offset;
+  int    reset_hold;
+  int    saved_stall;
+
+  // next beat opens a transfer
+  bit    in_first;
+  bit    harq_rd_first;
+  bit    harq_wr_first;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_first      <= 1'b1;
+      harq_rd_first <= 1'b1;
+      harq_wr_first <= 1'b1;
+    end else begin
+      if (in_rd.data_valid && in_rd.data_ready) in_first <= in_rd.data_last;
+      if (harq_rd.data_valid && harq_rd.data_ready) harq_rd_first <= harq_rd.data_last;
+      if (harq_wr.data_valid && harq_wr.data_ready) harq_wr_first <= harq_wr.data_last;
+    end
+  end
+
+  function automatic string active_outputs();
+    string names;
+    names = "";
+    if (job_out.valid !== 1'b0) names = {names, " job_out.valid"};
+    if (in_rd.req_valid !== 1'b0) names = {names, " in_rd.req_valid"};
+    if (harq_rd.req_valid !== 1'b0) names = {names, " harq_rd.req_valid"};
+    if (harq_wr.req_valid !== 1'b0) names = {names, " harq_wr.req_valid"};
+    if (harq_wr.data_valid !== 1'b0) names = {names, " harq_wr.data_valid"};
+    if (llr.we !== 1'b0) names = {names, " llr.we"};
+    if (llr.re !== 1'b0) names = {names, " llr.re"};
+    if (llr.tail_we !== 1'b0) names = {names, " llr.tail_we"};
+    if (llr.loaded !== 1'b0) names = {names, " llr.loaded"};
+    if (wb_note !== 1'b0) names = {names, " wb_note"};
+    return names;
+  endfunction
+
+  function automatic bit eligible(input job_desc_t d);
+    if (d.status != 0 || d.err != 0) return 1'b0;
+    if (reset_at == "harq_rd") return d.harq == 2;
+    if (reset_at == "harq_wr") return d.harq != 0;
+    return 1'b1;
+  endfunction
+
+  // Job, beat and hold of the reset point, all drawn from the seed
+  task automatic draw_point();
+    int candidates[$];
+    int beats;
+    for (int j = 0; j < jobs.size(); j++) begin
+      if (eligible(jobs[j])) candidates.push_back(j);
+    end
+    if (candidates.size() == 0) begin
+      $display("FAIL derm: no job of the list reaches reset point %s", reset_at);
+      $fatal(1);
+    end
+    reset_job = candidates[$urandom%candidates.size()];
+    beats = ((reset_at == "input") ? jobs[reset_job].e : jobs[reset_job].ncb) + 31;
+    beats = beats / 32;
+    reset_offset = $urandom % beats;
+    reset_hold = 16 + $urandom % 185;
+    if (reset_cycles <= 0) reset_cycles = 2 + $urandom % 11;
+  endtask
+
+  task automatic wait_point();
+    int beats;
+    beats = 0;
+    while (accepted <= reset_job) @(negedge clk);
+
+    // every ready of the bench held low
+    if (reset_at == "backpressure") begin
+      while (!(in_rd.data_valid && in_rd.data_ready)) @(negedge clk);
+      saved_stall   = stall_percent;
+      stall_percent = 100;
+      hold_ready    = 1'b1;
+      repeat (reset_hold) @(negedge clk);
+      return;
+    end
+
+    forever begin
+      bit taken;
+      bit first;
+      bit last;
+      @(negedge clk);
+      if (reset_at == "input") begin
+        taken = in_rd.data_valid && in_rd.data_ready;
+        first = in_first;
+        last  = in_rd.data_last;
+      end else if (reset_at == "harq_rd") begin
+        taken = harq_rd.data_valid && harq_rd.data_ready;
+        first = harq_rd_first;
+        last  = harq_rd.data_last;
+      end else begin
+        taken = harq_wr.data_valid && harq_wr.data_ready;
+        first = harq_wr_first;
+        last  = harq_wr.data_last;
+      end
+      if (taken) begin
+        if (reset_beat == "first" && first) return;
+        if (reset_beat == "last" && last) return;
+        if (reset_beat == "any" && beats == reset_offset) return;
+        beats++;
+      end
+    end
+  endtask
+
+  // Outputs are sampled 1 ns after the falling edge on which rst_n fell, so
+  // a valid that waits for the next rising edge to clear is caught.
+  task automatic check_quiet(input string when);
+    string names;
+    #1;
+    names = active_outputs();
+    if (names != "") fail($sformatf("%s, asserted:%s", when, names));
+  endtask
+
+  int abandoned;
+  longint unsigned reset_cycle;
+
+  task automatic reset_under_traffic();
+    abandoned   = accepted - checked;
+    reset_cycle = cycle;
+    $display("INFO derm: reset at cycle %0d for %0d cycles, point %s %s, job %s, %0d jobs checked, %0d abandoned",
+             cycle, reset_cycles, reset_at, reset_beat, jobs[reset_job].name, checked, abandoned);
+
+    rst_n            <= 1'b0;
+    job_in.valid     <= 1'b0;
+    job_out.ready    <= 1'b0;
+    dec.re           <= '0;
+    dec.release_half <= 1'b0;
+    hold_ready = 1'b0;
+    if (reset_at == "backpressure") stall_percent = saved_stall;
+    for (int c = 1; c <= reset_cycles; c++) begin
+      check_quiet($sformatf("reset cycle %0d of %0d", c, reset_cycles));
+      @(negedge clk);
+    end
+
+    // Only what the abandoned jobs left is cleared. The error count stays, and
+    // the list runs again in full with every check.
+    read_faults[CLIENT_IN].delete();
+    read_faults[CLIENT_HARQ].delete();
+    write_faults.delete();
+    write_count.delete();
+    expected_writes.delete();
+    first_beat.delete();
+    loaded_at.delete();
+    note_seen = 1'b0;
+    retired   = 0;
+    checked   = 0;
+    rst_n <= 1'b1;
+
+    // nothing left over
+    for (int c = 1; c <= int'(QUIET_AFTER_RESET); c++) begin
+      check_quiet($sformatf("cycle %0d after reset", c));
+      if (llr.free !== 2'b11) begin
+        fail($sformatf("cycle %0d after reset, channel-store halves free %b", c, llr.free));
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic run_with_reset();
+    bit reached;
+    reached = 1'b0;
+    fork
+      begin
+        fork
+          produce();
+          consume();
+        join
+      end
+      begin
+        wait_point();
+        reached = 1'b1;
+      end
+    join_any
+    disable fork;
+    if (!reached) begin
+      $display("FAIL derm: reset point %s never came, every job retired", reset_at);
+      $fatal(1);
+    end
+    reset_under_traffic();
+    fork
+      produce();
+      consume();
+    join
+  endtask
+
+  initial begin
+    job_in.valid     = 1'b0;
+    job_in.job       = '0;
+    job_out.ready    = 1'b0;
+    dec.half         = 1'b0;
+    dec.re           = '0;
+    dec.row          = '0;
+    dec.release_half = 1'b0;
+    perf_checked     = 0;
+    early_tokens     = 0;
+    note_seen        = 1'b0;
+    retired          = 0;
+    checked          = 0;
+    hold_ready       = 1'b0;
+    @(posedge rst_n);
+    if (reset_at == "") begin
+      fork
+        produce();
+        consume();
+      join
+    end else begin
+      run_with_reset();
     end
 
     repeat (20) @(posedge clk);
+    if (checked != jobs.size()) begin
+      fail($sformatf("%0d of %0d jobs checked", checked, jobs.size()));
+    end
     if (errors != 0) begin
       $display("FAIL derm %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS derm: %0d jobs%s, %0d passed on before their write-back", jobs.size(),
-             (perf_checked != 0) ? $sformatf(", %0d timed", perf_checked) : "", early_tokens);
+    $display("PASS derm: %0d jobs%s, %0d passed on before their write-back%s", jobs.size(),
+             (perf_checked != 0) ? $sformatf(", %0d timed", perf_checked) : "", early_tokens,
+             (reset_at != "") ? $sformatf(
+                 ", reset at cycle %0d for %0d cycles with %0d abandoned", reset_cycle,
+                 reset_cycles, abandoned) : "");
     $finish;
   end
 
@@ -619,6 +839,20 @@ module ptd_derm_tb
       latency_max = value;
     end
     read_cases(path);
+    reset_at = "";
+    reset_beat = "any";
+    reset_cycles = 0;
+    void'($value$plusargs("reset_at=%s", reset_at));
+    void'($value$plusargs("reset_beat=%s", reset_beat));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    if (reset_at != "") begin
+      if (reset_at != "input" && reset_at != "harq_rd" && reset_at != "harq_wr" &&
+          reset_at != "backpressure") begin
+        $display("FAIL derm: unknown reset point %s", reset_at);
+        $fatal(1);
+      end
+      draw_point();
+    end
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
   end
