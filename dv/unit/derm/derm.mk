@@ -68,6 +68,38 @@ OUTPUT_RUNS := \
 OUTPUT_MIN_RUNS := \
 	output_no_soft:7701:30
 
+# Reset under traffic: run name, which is also the seed name, job list, reset
+# point, beat of the point and reset cycles (0 for a length drawn from the seed)
+DERM_RESET_RUNS := \
+	derm_reset_input_first:directed:input:first:1 \
+	derm_reset_input_beat:random:input:any:1 \
+	derm_reset_input_last:random:input:last:0 \
+	derm_reset_harq_rd_first:directed:harq_rd:first:0 \
+	derm_reset_harq_rd_beat:random:harq_rd:any:1 \
+	derm_reset_harq_rd_last:random:harq_rd:last:0 \
+	derm_reset_wb_first:directed:harq_wr:first:1 \
+	derm_reset_wb_beat:random:harq_wr:any:0 \
+	derm_reset_wb_last:random:harq_wr:last:1 \
+	derm_reset_errors:errors:input:any:0 \
+	derm_reset_backpressure:random:backpressure:any:1 \
+	derm_reset_backpressure_long:directed:backpressure:any:0
+DERM_RESET_MIN_RUNS := \
+	derm_reset_no_harq_input:no_harq:input:any:0 \
+	derm_reset_no_harq_backpressure:no_harq:backpressure:any:1
+OUTPUT_RESET_RUNS := \
+	output_reset_hard_first:-:hard:first:1 \
+	output_reset_hard_beat:-:hard:any:1 \
+	output_reset_hard_last:-:hard:last:0 \
+	output_reset_soft_first:-:soft:first:0 \
+	output_reset_soft_last:-:soft:last:1 \
+	output_reset_stream_first:-:stream:first:1 \
+	output_reset_stream_beat:-:stream:any:0 \
+	output_reset_backpressure:-:backpressure:any:1 \
+	output_reset_backpressure_long:-:backpressure:any:0
+OUTPUT_RESET_MIN_RUNS := \
+	output_reset_no_soft_hard:-:hard:any:0 \
+	output_reset_no_soft_backpressure:-:backpressure:any:1
+
 # The memory models keep their bookkeeping in blocking variables, and their
 # package carries constants that only one of the two testbenches uses
 DERM_VFLAGS := --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM rtl/lint/ptd_lint.vlt \
@@ -135,8 +167,18 @@ define output_run
 	done
 endef
 
+# Every reset run goes, and a failure not in dv/tests/known_fail.txt fails
+# the target after the rest have run
+RESET_RUN := $(DERM_DIR)/run_reset.sh
+
 test-derm: $(DERM_SIM) $(DERM_MIN_SIM) $(OUTPUT_SIM) $(OUTPUT_MIN_SIM) $(DERM_BUILD)/cases.stamp
 	$(call derm_run,$(DERM_SIM),$(DERM_RUNS))
 	$(call derm_run,$(DERM_MIN_SIM),$(DERM_MIN_RUNS))
 	$(call output_run,$(OUTPUT_SIM),$(OUTPUT_RUNS))
 	$(call output_run,$(OUTPUT_MIN_SIM),$(OUTPUT_MIN_RUNS))
+	@status=0; \
+	$(RESET_RUN) $(DERM_SIM) $(DERM_BUILD) $(DERM_BUILD)/cases 5 60 $(DERM_RESET_RUNS) || status=1; \
+	$(RESET_RUN) $(DERM_MIN_SIM) $(DERM_BUILD) $(DERM_BUILD)/cases 5 60 $(DERM_RESET_MIN_RUNS) || status=1; \
+	$(RESET_RUN) $(OUTPUT_SIM) $(DERM_BUILD) - 2 40 $(OUTPUT_RESET_RUNS) || status=1; \
+	$(RESET_RUN) $(OUTPUT_MIN_SIM) $(DERM_BUILD) - 2 40 $(OUTPUT_RESET_MIN_RUNS) || status=1; \
+	exit $$status

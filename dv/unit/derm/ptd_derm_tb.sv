@@ -707,8 +707,10 @@ module ptd_derm_tb
   task automatic reset_under_traffic();
     abandoned   = accepted - checked;
     reset_cycle = cycle;
-    $display("INFO derm: reset at cycle %0d for %0d cycles, point %s %s, job %s, %0d jobs checked, %0d abandoned",
-             cycle, reset_cycles, reset_at, reset_beat, jobs[reset_job].name, checked, abandoned);
+    $display("INFO derm: reset at cycle %0d for %0d cycles, point %s %s of job %s", cycle,
+             reset_cycles, reset_at, reset_beat, jobs[reset_job].name);
+    $display("INFO derm: %0d jobs checked, %0d abandoned", checked, abandoned);
+    $display("INFO derm: asserted before the reset:%s", active_outputs());
 
     rst_n            <= 1'b0;
     job_in.valid     <= 1'b0;
@@ -807,9 +809,8 @@ module ptd_derm_tb
     end
     $display("PASS derm: %0d jobs%s, %0d passed on before their write-back%s", jobs.size(),
              (perf_checked != 0) ? $sformatf(", %0d timed", perf_checked) : "", early_tokens,
-             (reset_at != "") ? $sformatf(
-                 ", reset at cycle %0d for %0d cycles with %0d abandoned", reset_cycle,
-                 reset_cycles, abandoned) : "");
+             (reset_at != "") ? $sformatf(", reset at cycle %0d for %0d cycles with %0d abandoned",
+                                          reset_cycle, reset_cycles, abandoned) : "");
     $finish;
   end
 

@@ -132,6 +132,8 @@ module ptd_output_tb
   // Jobs
   // ===========================================================================
   localparam int JOBS = 40;
+  localparam int AFTER_RESET = 12;
+  localparam int ALL_JOBS = JOBS + AFTER_RESET;
 
   typedef struct {
     job_t token;
@@ -139,9 +141,9 @@ module ptd_output_tb
     int   resp;
   } out_job_t;
 
-  out_job_t jobs[JOBS];
-  logic [63:0] job_words[JOBS][HD_WORDS];
-  logic [7:0] job_values[JOBS][K_MAX];
+  out_job_t jobs[ALL_JOBS];
+  logic [63:0] job_words[ALL_JOBS][HD_WORDS];
+  logic [7:0] job_values[ALL_JOBS][K_MAX];
   longint unsigned cycle;
   longint unsigned progress;
 
@@ -189,11 +191,8 @@ module ptd_output_tb
   endfunction
 
   // Procedural threads sample on the falling edge, after the design updated
-  initial begin
-    job_in.valid = 1'b0;
-    job_in.job   = '0;
-    @(posedge rst_n);
-    for (int j = 0; j < JOBS; j++) begin
+  task automatic produce(input int first, input int last);
+    for (int j = first; j < last; j++) begin
       out_job_t d;
       d = jobs[j];
       @(negedge clk);
@@ -228,7 +227,7 @@ module ptd_output_tb
       @(posedge clk);
       job_in.valid <= 1'b0;
     end
-  end
+  endtask
 
   // Expected bytes are packed here from the set words
   task automatic check_job(input int index, input job_t got);
@@ -290,15 +289,24 @@ module ptd_output_tb
     end
   endtask
 
-  initial begin
-    int ok_jobs;
-    job_out.ready = 1'b0;
-    ok_jobs = 0;
-    @(posedge rst_n);
-    for (int j = 0; j < JOBS; j++) begin
+  int ok_jobs;
+  int accepted;
+  int checked;
+  bit hold_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accepted = 0;
+    end else if (job_in.valid && job_in.ready) begin
+      accepted++;
+    end
+  end
+
+  task automatic consume(input int first, input int last);
+    for (int j = first; j < last; j++) begin
       job_t got;
       @(negedge clk);
-      while (!job_out.valid) begin
+      while (!job_out.valid || hold_ready) begin
         @(negedge clk);
       end
       repeat ($urandom % 3) @(negedge clk);
@@ -311,16 +319,249 @@ module ptd_output_tb
       if (jobs[j].token.status == ST_OK) begin
         ok_jobs++;
       end
+      checked++;
     end
+  endtask
+
+  // ===========================================================================
+  // Reset under traffic
+  // ===========================================================================
+  localparam int unsigned QUIET_AFTER_RESET = 16;
+
+  string reset_at;
+  string reset_beat;
+  int    reset_cycles;
+  int    reset_job;
+  int    reset_offset;
+  int    reset_hold;
+  int    saved_stall;
+
+  // next beat opens a transfer
+  bit    hard_first;
+  bit    soft_first;
+  bit    stream_first;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hard_first   <= 1'b1;
+      soft_first   <= 1'b1;
+      stream_first <= 1'b1;
+    end else begin
+      if (hard_wr.data_valid && hard_wr.data_ready) hard_first <= hard_wr.data_last;
+      if (soft_wr.data_valid && soft_wr.data_ready) soft_first <= soft_wr.data_last;
+      if (soft_rd.valid && soft_rd.ready) stream_first <= soft_rd.last;
+    end
+  end
+
+  function automatic string active_outputs();
+    string names;
+    names = "";
+    if (job_out.valid !== 1'b0) names = {names, " job_out.valid"};
+    if (hard_wr.req_valid !== 1'b0) names = {names, " hard_wr.req_valid"};
+    if (hard_wr.data_valid !== 1'b0) names = {names, " hard_wr.data_valid"};
+    if (soft_wr.req_valid !== 1'b0) names = {names, " soft_wr.req_valid"};
+    if (soft_wr.data_valid !== 1'b0) names = {names, " soft_wr.data_valid"};
+    if (hd.re !== 1'b0) names = {names, " hd_rd.re"};
+    if (soft_rd.start !== 1'b0) names = {names, " soft_rd.start"};
+    if (set_release !== 1'b0) names = {names, " set_release"};
+    return names;
+  endfunction
+
+  function automatic bit eligible(input out_job_t d);
+    if (d.token.status != ST_OK || d.fault != 0) return 1'b0;
+    if (reset_at == "soft" || reset_at == "stream") return d.token.soft_out;
+    return 1'b1;
+  endfunction
+
+  // Job, beat and hold of the reset point, all drawn from the seed
+  task automatic draw_point();
+    int candidates[$];
+    int beats;
+    for (int j = 2; j < JOBS - 2; j++) begin
+      if (eligible(jobs[j])) candidates.push_back(j);
+    end
+    if (candidates.size() == 0) begin
+      $display("FAIL output: no job reaches reset point %s", reset_at);
+      $fatal(1);
+    end
+    reset_job = candidates[$urandom%candidates.size()];
+    beats = (reset_at == "hard") ? (int'(jobs[reset_job].token.k) / 8 + 31) / 32 :
+        (int'(jobs[reset_job].token.k) + 31) / 32;
+    reset_offset = $urandom % beats;
+    reset_hold = 16 + $urandom % 185;
+    if (reset_cycles <= 0) reset_cycles = 2 + $urandom % 11;
+  endtask
+
+  task automatic wait_point();
+    int beats;
+    beats = 0;
+    while (accepted <= reset_job) @(negedge clk);
+
+    // every ready of the bench held low
+    if (reset_at == "backpressure") begin
+      while (!(hard_wr.data_valid && hard_wr.data_ready)) @(negedge clk);
+      saved_stall   = stall_percent;
+      stall_percent = 100;
+      hold_ready    = 1'b1;
+      repeat (reset_hold) @(negedge clk);
+      return;
+    end
+
+    forever begin
+      bit taken;
+      bit first;
+      bit last;
+      @(negedge clk);
+      if (reset_at == "hard") begin
+        taken = hard_wr.data_valid && hard_wr.data_ready;
+        first = hard_first;
+        last  = hard_wr.data_last;
+      end else if (reset_at == "soft") begin
+        taken = soft_wr.data_valid && soft_wr.data_ready;
+        first = soft_first;
+        last  = soft_wr.data_last;
+      end else begin
+        taken = soft_rd.valid && soft_rd.ready;
+        first = stream_first;
+        last  = soft_rd.last;
+      end
+      if (taken) begin
+        if (reset_beat == "first" && first) return;
+        if (reset_beat == "last" && last) return;
+        if (reset_beat == "any" && beats == reset_offset) return;
+        beats++;
+      end
+    end
+  endtask
+
+  // Outputs are sampled 1 ns after the falling edge on which rst_n fell, so
+  // a valid that waits for the next rising edge to clear is caught.
+  task automatic check_quiet(input string when);
+    string names;
+    #1;
+    names = active_outputs();
+    if (names != "") fail($sformatf("%s, asserted:%s", when, names));
+  endtask
+
+  int abandoned;
+  int checked_before;
+  longint unsigned reset_cycle;
+
+  task automatic reset_under_traffic();
+    abandoned      = accepted - checked;
+    checked_before = checked;
+    reset_cycle    = cycle;
+    $display("INFO output: reset at cycle %0d for %0d cycles, point %s %s of job %0d", cycle,
+             reset_cycles, reset_at, reset_beat, reset_job);
+    $display("INFO output: %0d jobs checked, %0d abandoned", checked, abandoned);
+    $display("INFO output: asserted before the reset:%s", active_outputs());
+
+    rst_n         <= 1'b0;
+    job_in.valid  <= 1'b0;
+    job_out.ready <= 1'b0;
+    hold_ready = 1'b0;
+    if (reset_at == "backpressure") stall_percent = saved_stall;
+    for (int c = 1; c <= reset_cycles; c++) begin
+      check_quiet($sformatf("reset cycle %0d of %0d", c, reset_cycles));
+      @(negedge clk);
+    end
+
+    // Only what the abandoned jobs left is cleared. The error count stays, and
+    // the jobs after the reset write to buffers of their own.
+    write_faults.delete();
+    write_count.delete();
+    for (int set = 0; set < int'(SETS); set++) begin
+      reserved[set] = 1'b0;
+    end
+    releases = 0;
+    ok_jobs  = 0;
+    checked  = 0;
+    rst_n <= 1'b1;
+
+    // nothing left over
+    for (int c = 1; c <= int'(QUIET_AFTER_RESET); c++) begin
+      check_quiet($sformatf("cycle %0d after reset", c));
+      @(negedge clk);
+    end
+  endtask
+
+  // Every write request after the reset must open a buffer of a later job
+  function automatic void check_stray_writes();
+    foreach (write_count[address]) begin
+      bit known;
+      known = 1'b0;
+      for (int j = JOBS; j < ALL_JOBS; j++) begin
+        if (address == out_base(jobs[j]) || address == soft_base(jobs[j])) known = 1'b1;
+      end
+      if (!known) fail($sformatf("write request to %h after reset, not a later buffer", address));
+    end
+  endfunction
+
+  task automatic run_with_reset();
+    bit reached;
+    reached = 1'b0;
+    fork
+      begin
+        fork
+          produce(0, JOBS);
+          consume(0, JOBS);
+        join
+      end
+      begin
+        wait_point();
+        reached = 1'b1;
+      end
+    join_any
+    disable fork;
+    if (!reached) begin
+      $display("FAIL output: reset point %s never came, every job retired", reset_at);
+      $fatal(1);
+    end
+    reset_under_traffic();
+    fork
+      produce(JOBS, ALL_JOBS);
+      consume(JOBS, ALL_JOBS);
+    join
+  endtask
+
+  initial begin
+    int count;
+    job_in.valid  = 1'b0;
+    job_in.job    = '0;
+    job_out.ready = 1'b0;
+    ok_jobs       = 0;
+    checked       = 0;
+    hold_ready    = 1'b0;
+    @(posedge rst_n);
+    if (reset_at == "") begin
+      count = JOBS;
+      fork
+        produce(0, JOBS);
+        consume(0, JOBS);
+      join
+    end else begin
+      count = AFTER_RESET;
+      run_with_reset();
+    end
+
     repeat (10) @(posedge clk);
+    if (checked != count) begin
+      fail($sformatf("%0d of %0d jobs checked", checked, count));
+    end
     if (releases != ok_jobs) begin
       fail($sformatf("%0d set releases for %0d decoded jobs", releases, ok_jobs));
     end
+    if (reset_at != "") check_stray_writes();
     if (errors != 0) begin
       $display("FAIL output %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS output: %0d jobs", JOBS);
+    if (reset_at == "") begin
+      $display("PASS output: %0d jobs", JOBS);
+    end else begin
+      $display("PASS output: %0d jobs, reset at cycle %0d, %0d abandoned, %0d jobs after it",
+               checked_before, reset_cycle, abandoned, AFTER_RESET);
+    end
     $finish;
   end
 
@@ -346,6 +587,23 @@ module ptd_output_tb
     end
     for (int j = 0; j < JOBS; j++) begin
       jobs[j] = make_job(j);
+    end
+    reset_at = "";
+    reset_beat = "any";
+    reset_cycles = 0;
+    void'($value$plusargs("reset_at=%s", reset_at));
+    void'($value$plusargs("reset_beat=%s", reset_beat));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    if (reset_at != "") begin
+      if (reset_at != "hard" && reset_at != "soft" && reset_at != "stream" &&
+          reset_at != "backpressure") begin
+        $display("FAIL output: unknown reset point %s", reset_at);
+        $fatal(1);
+      end
+      for (int j = JOBS; j < ALL_JOBS; j++) begin
+        jobs[j] = make_job(j);
+      end
+      draw_point();
     end
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
