@@ -601,8 +601,9 @@ Point             Bench      Event
 ``soft``          output     Soft-output write beat
 ``stream``        output     Soft-stream beat taken by the output stage
 ``backpressure``  both       16 to 200 cycles after an input or hard-decision
-                             beat, with every memory model stalled and
-                             ``job_out.ready`` held low
+                             beat, with every request ready, write-data ready
+                             and ``job_out.ready`` held low. Read data already
+                             requested still flows.
 ================  =========  ===================================================
 
 The checks made around the reset are listed below. The outputs checked are
@@ -650,9 +651,9 @@ Run                                    Build    Point             Beat   Cycles 
 ``derm_reset_wb_last``                 default  ``harq_wr``       last   1       XFAIL
 ``derm_reset_errors``                  default  ``input``         any    random  pass
 ``derm_reset_backpressure``            default  ``backpressure``  any    1       XFAIL
-``derm_reset_backpressure_long``       default  ``backpressure``  any    random  pass
+``derm_reset_backpressure_long``       default  ``backpressure``  any    random  XFAIL
 ``derm_reset_no_harq_input``           no HARQ  ``input``         any    random  XFAIL
-``derm_reset_no_harq_backpressure``    no HARQ  ``backpressure``  any    1       pass
+``derm_reset_no_harq_backpressure``    no HARQ  ``backpressure``  any    1       XFAIL
 ``output_reset_hard_first``            default  ``hard``          first  1       XFAIL
 ``output_reset_hard_beat``             default  ``hard``          any    1       XFAIL
 ``output_reset_hard_last``             default  ``hard``          last   random  XFAIL
@@ -668,8 +669,9 @@ Run                                    Build    Point             Beat   Cycles 
 
 Every failing run fails in the first reset cycle only. An output that was
 high when ``rst_n`` fell is still high 1 ns later and is low from the first
-rising edge of the reset on. The outputs seen were ``harq_rd.req_valid``,
-``harq_wr.data_valid``, ``llr.we`` and ``llr.re`` of ``ptd_derm``, and
+rising edge of the reset on. The outputs seen were ``job_out.valid``,
+``harq_rd.req_valid``, ``harq_wr.req_valid``, ``harq_wr.data_valid``,
+``llr.we`` and ``llr.re`` of ``ptd_derm``, and
 ``hard_wr.data_valid``, ``soft_wr.data_valid`` and ``hd_rd.re`` of
 ``ptd_output``. The runs that pass had none of these outputs high at the
 reset. The later reset cycles, the 16 quiet cycles and every job after the

@@ -589,7 +589,6 @@ module ptd_derm_tb
   int    reset_job;
   int    reset_offset;
   int    reset_hold;
-  int    saved_stall;
 
   // next beat opens a transfer
   bit    in_first;
@@ -658,9 +657,8 @@ module ptd_derm_tb
     // every ready of the bench held low
     if (reset_at == "backpressure") begin
       while (!(in_rd.data_valid && in_rd.data_ready)) @(negedge clk);
-      saved_stall   = stall_percent;
-      stall_percent = 100;
-      hold_ready    = 1'b1;
+      backpressure = 1'b1;
+      hold_ready   = 1'b1;
       repeat (reset_hold) @(negedge clk);
       return;
     end
@@ -717,8 +715,8 @@ module ptd_derm_tb
     job_out.ready    <= 1'b0;
     dec.re           <= '0;
     dec.release_half <= 1'b0;
-    hold_ready = 1'b0;
-    if (reset_at == "backpressure") stall_percent = saved_stall;
+    hold_ready   = 1'b0;
+    backpressure = 1'b0;
     for (int c = 1; c <= reset_cycles; c++) begin
       check_quiet($sformatf("reset cycle %0d of %0d", c, reset_cycles));
       @(negedge clk);

@@ -37,6 +37,9 @@ package ptd_derm_tb_pkg;
     return ($urandom % 100) < stall_percent;
   endfunction
 
+  // Holds every request and write-data ready low while read data still flows
+  bit backpressure = 1'b0;
+
   // ===========================================================================
   // Error injection: the next transfer starting inside [low, high) fails
   // ===========================================================================

@@ -67,7 +67,7 @@ module ptd_derm_tb_rd
     end else begin
       unique case (state)
         RD_IDLE: begin
-          port.req_ready <= !stall();
+          port.req_ready <= !stall() && !backpressure;
           if (port.req_valid && port.req_ready) begin
             address   = longint'(port.req_addr);
             length    = int'(port.req_len);

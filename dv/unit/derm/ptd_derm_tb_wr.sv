@@ -40,7 +40,7 @@ module ptd_derm_tb_wr
       end
       unique case (state)
         WR_IDLE: begin
-          port.req_ready <= !stall();
+          port.req_ready <= !stall() && !backpressure;
           if (port.req_valid && port.req_ready) begin
             address = longint'(port.req_addr);
             length  = int'(port.req_len);
@@ -56,12 +56,12 @@ module ptd_derm_tb_wr
               write_count[address] = 1;
             end
             port.req_ready <= 1'b0;
-            port.data_ready <= !stall();
+            port.data_ready <= !stall() && !backpressure;
             state <= WR_DATA;
           end
         end
         WR_DATA: begin
-          port.data_ready <= !stall();
+          port.data_ready <= !stall() && !backpressure;
           if (port.data_valid && port.data_ready) begin
             int unsigned count;
             count = (length - written > BEAT_BYTES) ? BEAT_BYTES : length - written;

@@ -334,7 +334,6 @@ module ptd_output_tb
   int    reset_job;
   int    reset_offset;
   int    reset_hold;
-  int    saved_stall;
 
   // next beat opens a transfer
   bit    hard_first;
@@ -400,9 +399,8 @@ module ptd_output_tb
     // every ready of the bench held low
     if (reset_at == "backpressure") begin
       while (!(hard_wr.data_valid && hard_wr.data_ready)) @(negedge clk);
-      saved_stall   = stall_percent;
-      stall_percent = 100;
-      hold_ready    = 1'b1;
+      backpressure = 1'b1;
+      hold_ready   = 1'b1;
       repeat (reset_hold) @(negedge clk);
       return;
     end
@@ -459,8 +457,8 @@ module ptd_output_tb
     rst_n         <= 1'b0;
     job_in.valid  <= 1'b0;
     job_out.ready <= 1'b0;
-    hold_ready = 1'b0;
-    if (reset_at == "backpressure") stall_percent = saved_stall;
+    hold_ready   = 1'b0;
+    backpressure = 1'b0;
     for (int c = 1; c <= reset_cycles; c++) begin
       check_quiet($sformatf("reset cycle %0d of %0d", c, reset_cycles));
       @(negedge clk);
