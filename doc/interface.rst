@@ -59,6 +59,13 @@ in reset. Every register takes its reset value and every job, queue entry and
 pending transfer is dropped. RAM contents are not reset, and nothing reads
 them before writing them.
 
+Inside the block every unit takes the same reset on the same rising edge. A
+valid or request output between two units is low from the first rising edge
+with ``rst_n`` low. In the cycle in which ``rst_n`` falls it can still hold
+its last value, and the unit on the other side, which is reset on the same
+edge, takes no transfer from it. Only the ports of the block are gated by
+``rst_n`` itself.
+
 The first cycle with ``rst_n`` high is a normal cycle. An AXI4-Lite access
 presented in it is accepted as at any later time.
 

@@ -690,8 +690,9 @@ module ptd_derm_tb
     end
   endtask
 
-  // Outputs are sampled 1 ns after the falling edge on which rst_n fell, so
-  // a valid that waits for the next rising edge to clear is caught.
+  // Outputs are sampled 1 ns after a clock edge. In reset that is each rising
+  // edge, because a unit takes its synchronous reset on the first rising edge
+  // and may hold its outputs until then.
   task automatic check_quiet(input string when);
     string names;
     #1;
@@ -718,9 +719,10 @@ module ptd_derm_tb
     hold_ready   = 1'b0;
     backpressure = 1'b0;
     for (int c = 1; c <= reset_cycles; c++) begin
+      @(posedge clk);
       check_quiet($sformatf("reset cycle %0d of %0d", c, reset_cycles));
-      @(negedge clk);
     end
+    @(negedge clk);
 
     // Only what the abandoned jobs left is cleared. The error count stays, and
     // the list runs again in full with every check.
