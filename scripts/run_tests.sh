@@ -18,8 +18,19 @@ printf '%s\n' "$@" | xargs -P "$parallel" -I{} sh -c \
 failed=0
 for target in "$@"; do
   result=$(cat "$logs/$target.result" 2>/dev/null || echo FAIL)
-  if grep -qx "$target" "$known" 2>/dev/null; then
-    [ "$result" = PASS ] && result=XPASS || result=XFAIL
+
+  # A listed target is a known failure only with the text of its entry in
+  # its first FAIL line
+  if scripts/known_fail.sh "$known" "$target" > /dev/null; then
+    first=$(grep -m1 '^FAIL' "$logs/$target.log" 2>/dev/null)
+    if [ "$result" = PASS ]; then
+      result=XPASS
+    elif [ -n "$first" ] &&
+      scripts/known_fail.sh "$known" "$target" "FAIL $target: ${first#FAIL}" > /dev/null; then
+      result=XFAIL
+    else
+      failed=1
+    fi
   elif [ "$result" = FAIL ]; then
     failed=1
   fi

@@ -110,6 +110,42 @@ def read_exclusions(path, errors):
     return rows
 
 
+def read_known(path):
+    """Known failures: run or target name and the text its failure carries."""
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split(None, 1)
+                if words and not words[0].startswith("#"):
+                    known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return known
+
+
+def failed_as_known(known, label, build, summary_logs):
+    """A listed run excused only when it failed with the text of its entry.
+
+    A top-level run is judged by the first line of its result file, any
+    other target by the first FAIL line of its log.
+    """
+    target, _, name = label.partition(" ")
+    if target == "test-top":
+        expected = known.get(name, "")
+        path = os.path.join(build, "top", f"{name}.result")
+        prefix = f"FAIL {name}: "
+    else:
+        expected = known.get(target, "")
+        path = os.path.join(summary_logs, f"{target}.log")
+        prefix = "FAIL"
+    if not expected:
+        return False
+    if not os.path.exists(path):
+        return False
+    with open(path) as handle:
+        first = next((line for line in handle if line.startswith(prefix)), "")
+    return expected in first[len(prefix):]
+
+
 def source_line(cache, path, number):
     if path not in cache:
         with open(path) as handle:
@@ -151,13 +187,8 @@ def main():
     if os.path.exists("coverage.dat"):
         fail(errors, "coverage.dat in the working directory, a run wrote no named file")
 
-    known = set()
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                words = line.split()
-                if words and not words[0].startswith("#"):
-                    known.add(words[0])
+    known = read_known(args.known)
+    summary_logs = os.path.splitext(args.summary)[0]
     no_rtl = set(args.no_rtl.split())
     stops = {stop.replace(":", " ", 1) for stop in args.stops.split()}
 
@@ -176,7 +207,7 @@ def main():
         if os.path.getsize(path) == 0:
             if label in stops:
                 print(f"stopped as expected, no data: {label}")
-            elif label.split()[-1] in known:
+            elif failed_as_known(known, label, args.build, summary_logs):
                 print(f"known failure stopped, no data: {label}")
             else:
                 fail(errors, f"{label}: run stopped without writing its data")
@@ -198,7 +229,8 @@ def main():
                     top_runs.append(words[0])
         seen = set(labels.values())
         for name in top_runs:
-            if f"test-top {name}" not in seen and name not in known:
+            label = f"test-top {name}"
+            if label not in seen and not failed_as_known(known, label, args.build, summary_logs):
                 fail(errors, f"test-top {name}: no coverage data")
     print(f"runs with data: {len(data_files)}")
     if not data_files:

@@ -70,17 +70,25 @@ while read -r name cfg case_name args; do
 done < "$list"
 wait
 
-# Report in list order against the known failures
+# Report in list order against the known failures. A listed run counts as
+# known only when its failure carries the text of its entry.
 pass=0 fail=0 xfail=0 xpass=0
 for name in "${names[@]}"; do
   line=$(head -n1 "$out/$name.result" 2>/dev/null || echo "FAIL $name: no result")
   listed=0
-  awk '{print $1}' "$known" 2>/dev/null | grep -qx "$name" && listed=1
+  expected=$(scripts/known_fail.sh "$known" "$name") && listed=1
   case "$line" in
-    PASS*) if [ $listed = 1 ]; then echo "XPASS $name"; xpass=$((xpass + 1));
-           else echo "$line"; pass=$((pass + 1)); fi ;;
-    *)     if [ $listed = 1 ]; then echo "XFAIL ${line#FAIL }"; xfail=$((xfail + 1));
-           else echo "$line"; fail=$((fail + 1)); fi ;;
+    PASS*)
+      if [ $listed = 1 ]; then echo "XPASS $name"; xpass=$((xpass + 1));
+      else echo "$line"; pass=$((pass + 1)); fi ;;
+    *)
+      if [ $listed = 1 ] && scripts/known_fail.sh "$known" "$name" "$line" > /dev/null; then
+        echo "XFAIL ${line#FAIL }"; xfail=$((xfail + 1))
+      elif [ $listed = 1 ]; then
+        echo "$line (known failure expects '$expected')"; fail=$((fail + 1))
+      else
+        echo "$line"; fail=$((fail + 1))
+      fi ;;
   esac
   tail -n +2 "$out/$name.result" 2>/dev/null
 done
