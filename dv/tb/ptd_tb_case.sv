@@ -52,6 +52,13 @@ module ptd_tb_case
   // ===========================================================================
   // Case files
   // ===========================================================================
+  typedef struct packed {
+    logic    ring;
+    record_t record;
+  } case_record_t;
+
+  case_record_t case_records[$];
+
   task automatic load_records(input string path, output int unsigned total);
     int    fd;
     string line;
@@ -69,6 +76,7 @@ module ptd_tb_case
         fail($sformatf("bad record line '%s'", line));
       end
       void'(u_drv.post_expected(ring, parse_record(text)));
+      case_records.push_back('{ring: 1'(ring), record: parse_record(text)});
       total++;
     end
     $fclose(fd);
@@ -454,12 +462,23 @@ module ptd_tb_case
     note($sformatf("case %s", dir));
     show_info({dir, "/info.txt"});
     void'(u_mem.mem.apply_hex({dir, "/mem.hex"}, 1'b0));
+    case_records.delete();
     load_records({dir, "/cpl.txt"}, total);
 
     run_setup({dir, "/setup.txt"});
     wait_case(total);
     if ($test$plusargs("perf")) perf_miss = u_drv.report_perf();
     u_drv.check_idle(200);
+
+    // Descriptors of a case stay in their slots, so each record finds its own
+    if ($test$plusargs("check_job_xfers")) begin
+      foreach (case_records[n]) begin
+        u_tests.register_job(
+            int'(case_records[n].ring), u_mem.mem.read_desc(
+            u_drv.slot_address(int'(case_records[n].ring), int'(case_records[n].record[8*'h08+:16]))
+            ), case_records[n].record);
+      end
+    end
 
     mismatches = u_mem.mem.apply_hex({dir, "/expect.hex"}, 1'b1);
     if (mismatches != 0) fail($sformatf("%0d bytes differ from expect.hex", mismatches));

@@ -2,8 +2,8 @@
 // ptd_tb_driver.sv : software model of rings and completion checks
 // =============================================================================
 
-// Sibling instances u_axil, u_mem and u_irq_check are reached by upward name
-// lookup.
+// Sibling instances u_axil, u_mem, u_irq_check and u_tests are reached by
+// upward name lookup.
 module ptd_tb_driver
   import ptd_tb_pkg::*;
 (
@@ -199,6 +199,7 @@ module ptd_tb_driver
                                        input record_t record, input record_t mask = '1);
     int unsigned index = ring_written[ring];
     u_mem.mem.write_desc(slot_address(ring, index), desc);
+    u_tests.register_job(ring, desc, record);
     void'(post_expected(ring, record, mask));
     ring_written[ring] = (index + 1) % ring_size(ring);
     return index;

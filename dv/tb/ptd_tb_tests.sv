@@ -1688,6 +1688,8 @@ module ptd_tb_tests
   // discarded descriptors are read again before ACTIVE clears is left open, so
   // the test takes CONS as the boundary: exactly the descriptors below it
   // complete while the ring is disabled, and the rest after it is enabled.
+  // No descriptor may be read between the CTRL read that returns ACTIVE clear
+  // and the write that sets ENABLE again.
   task automatic test_fetch_err_disable();
     localparam int unsigned JOBS = 20;
     localparam int unsigned FAILING = 3;
@@ -1695,6 +1697,7 @@ module ptd_tb_tests
     logic            [31:0] value;
     int unsigned            stopped;
     int unsigned            count;
+    int unsigned            fetches;
     longint unsigned        low;
     longint unsigned        start;
 
@@ -1728,6 +1731,7 @@ module ptd_tb_tests
     end
     u_drv.enable_ring(0, 1'b0);
     wait_ctrl_idle(0, JOB_TIMEOUT);
+    fetches = u_mem.rd_bursts[RID_DESC];
     u_axil.read_ok(R_DEC_CONS, value);
     stopped = value[15:0];
     note($sformatf("ring disabled after the failing beat with DEC_CONS %0d", stopped));
@@ -1741,6 +1745,12 @@ module ptd_tb_tests
     if (count != 0)
       fail($sformatf("%0d jobs at or above DEC_CONS completed while disabled", count));
     expect_field(R_DEC_CONS, 32'(stopped), 32'hFFFF, "DEC_CONS while disabled");
+    if (u_mem.rd_bursts[RID_DESC] != fetches) begin
+      fail($sformatf(
+           "%0d descriptor reads after ACTIVE read clear on the disabled ring",
+           u_mem.rd_bursts[RID_DESC] - fetches
+           ));
+    end
 
     // The rest is read once the ring is enabled again
     u_drv.enable_ring(0, 1'b1);
@@ -2267,6 +2277,7 @@ module ptd_tb_tests
         irq_before = ptd_tb_top.irq;
       end
       if (!ptd_tb_top.rst_n) begin
+        restart_job_transfers();
         foreach (write_open[i]) write_open[i].delete();
         reg_writes_open.delete();
         reg_reads_open.delete();
@@ -2347,6 +2358,186 @@ module ptd_tb_tests
 
   function automatic write_burst_t cpl_write(input int unsigned number);
     return write_log[write_answers[WID_CPL][number]];
+  endfunction
+
+  // ===========================================================================
+  // Transfers of failed jobs
+  // ===========================================================================
+  // The transfers of a job run in stages, and a job that fails makes no
+  // transfer of a stage after the one it failed in. A parameter or fetch
+  // error allows none, a bad decode table only the table read, and a DMA
+  // error the stage of the failed transfer.
+  localparam int unsigned STAGE_NONE = 0;
+  localparam int unsigned STAGE_TABLE = 1;
+  localparam int unsigned STAGE_LOAD = 2;
+  localparam int unsigned STAGE_WRITE_BACK = 3;
+  localparam int unsigned STAGE_OUTPUT = 4;
+  localparam int unsigned JOB_BUFFERS = 6;
+
+  typedef struct packed {
+    logic        write;
+    logic [3:0]  id;
+    logic [63:0] start;
+    logic [31:0] bytes;
+    logic [2:0]  stage;
+  } job_buffer_t;
+
+  typedef struct packed {
+    logic [31:0]                   tag;
+    logic                          ring;
+    logic [15:0]                   index;
+    logic [7:0]                    status;
+    logic [7:0]                    detail;
+    logic [2:0]                    last_stage;
+    job_buffer_t [JOB_BUFFERS-1:0] buffers;
+  } port_job_t;
+
+  port_job_t port_jobs[$];
+
+  int unsigned port_reads_from;
+  int unsigned port_writes_from;
+
+  // Jobs and bursts before the last reset were abandoned by it
+  function automatic void restart_job_transfers();
+    port_jobs.delete();
+    port_reads_from  = read_log.size();
+    port_writes_from = write_log.size();
+  endfunction
+
+  function automatic job_buffer_t job_buffer(input bit write, input int unsigned id,
+                                             input logic [63:0] start, input int unsigned bytes,
+                                             input int unsigned stage);
+    return '{write: write, id: 4'(id), start: start, bytes: 32'(bytes), stage: 3'(stage)};
+  endfunction
+
+  function automatic int unsigned last_stage_of(input int ring, input int unsigned status,
+                                                input int unsigned transfer);
+    if (status == ST_OK) return STAGE_OUTPUT;
+    if (status == ST_BAD_TABLE) return ring == 0 ? STAGE_TABLE : STAGE_LOAD;
+    if (status != ST_DMA_ERR) return STAGE_NONE;
+    case (transfer)
+      XFER_TABLE:                            return ring == 0 ? STAGE_TABLE : STAGE_LOAD;
+      XFER_INPUT, XFER_HARQ_RD, XFER_ENC_IN: return STAGE_LOAD;
+      XFER_HARQ_WR:                          return STAGE_WRITE_BACK;
+      XFER_HARD, XFER_SOFT, XFER_ENC_OUT:    return STAGE_OUTPUT;
+      default: begin
+        fail($sformatf("DMA_ERR record names transfer %0d, no transfer of a job", transfer));
+        return STAGE_OUTPUT;
+      end
+    endcase
+  endfunction
+
+  // Buffers of a job as section 7 lists the addresses it uses
+  function automatic void register_job(input int ring, input desc_bits_t desc,
+                                       input record_t record);
+    port_job_t          job = '0;
+    int unsigned        k = int'(desc[8*'h04+8+:13]);
+    int unsigned        memory = int'(desc[8*'h04+28+:2]);
+    bit                 table_mode = desc[8*'h04+31];
+    int unsigned        harq_mode = int'(desc[8*'h08+8+:2]);
+    bit                 soft_out = desc[8*'h08+12];
+    int unsigned        e = int'(desc[8*'h10+:16]);
+    int unsigned        ncb = 3 * k + 4 * memory;
+    logic        [63:0] in_addr = desc[8*'h20+:64];
+    logic        [63:0] harq_addr = desc[8*'h28+:64];
+    logic        [63:0] table_addr = desc[8*'h30+:64];
+    logic        [63:0] out_addr = desc[8*'h38+:64];
+    logic        [63:0] soft_addr = desc[8*'h40+:64];
+
+    job.tag        = record[8*'h00+:32];
+    job.ring       = 1'(ring);
+    job.index      = record[8*'h08+:16];
+    job.status     = record[8*'h04+:8];
+    job.detail     = record[8*'h04+8+:8];
+    job.last_stage = 3'(last_stage_of(ring, job.status, int'(job.detail[3:0])));
+    if (ring == 0) begin
+      if (table_mode) job.buffers[0] = job_buffer(0, RID_TABLE, table_addr, 2 * k, STAGE_TABLE);
+      job.buffers[1] = job_buffer(0, RID_INPUT, in_addr, e, STAGE_LOAD);
+      if (harq_mode == 2) job.buffers[2] = job_buffer(0, RID_HARQ, harq_addr, ncb, STAGE_LOAD);
+      if (harq_mode != 0) begin
+        job.buffers[3] = job_buffer(1, WID_HARQ, harq_addr, ncb, STAGE_WRITE_BACK);
+      end
+      job.buffers[4] = job_buffer(1, WID_HARD, out_addr, k / 8, STAGE_OUTPUT);
+      if (soft_out) job.buffers[5] = job_buffer(1, WID_SOFT, soft_addr, k, STAGE_OUTPUT);
+    end else begin
+      job.buffers[0] = job_buffer(0, RID_ENC, in_addr, k / 8, STAGE_LOAD);
+      if (table_mode) job.buffers[1] = job_buffer(0, RID_ENC, table_addr, 2 * k, STAGE_LOAD);
+      job.buffers[2] = job_buffer(1, WID_ENC, out_addr, (e + 7) / 8, STAGE_OUTPUT);
+    end
+    port_jobs.push_back(job);
+  endfunction
+
+  function automatic bit buffer_hit(input job_buffer_t buffer, input bit write,
+                                    input logic [3:0] id, input logic [63:0] addr,
+                                    input logic [8:0] beats);
+    longint unsigned first = addr & ~longint'(BEAT_BYTES - 1);
+    longint unsigned stop = first + longint'(beats) * BEAT_BYTES;
+    if (buffer.bytes == 0 || buffer.write != write || buffer.id != id) return 1'b0;
+    return first < buffer.start + longint'(buffer.bytes) && buffer.start < stop;
+  endfunction
+
+  // A burst is excused when it also covers a buffer of a stage that some
+  // job was allowed to reach, because neighbouring or shared buffers of
+  // jobs that went on cannot be told apart by address
+  function automatic bit burst_allowed(input bit write, input logic [3:0] id,
+                                       input logic [63:0] addr, input logic [8:0] beats);
+    job_buffer_t buffer;
+    foreach (port_jobs[j]) begin
+      for (int b = 0; b < JOB_BUFFERS; b++) begin
+        buffer = port_jobs[j].buffers[b];
+        if (buffer.stage <= port_jobs[j].last_stage && buffer_hit(buffer, write, id, addr, beats))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_burst(input port_job_t job, input bit write, input logic [3:0] id,
+                                      input logic [63:0] addr, input logic [8:0] beats,
+                                      input logic [63:0] requested);
+    job_buffer_t buffer;
+    for (int b = 0; b < JOB_BUFFERS; b++) begin
+      buffer = job.buffers[b];
+      if (buffer.stage <= job.last_stage || !buffer_hit(buffer, write, id, addr, beats)) continue;
+      if (burst_allowed(write, id, addr, beats)) continue;
+      fail($sformatf(
+           "tag %08h (ring %0d, index %0d) ended with status %0d detail %02h, then a %s burst of ID %0d at %012h in cycle %0d",
+           job.tag,
+           job.ring,
+           job.index,
+           job.status,
+           job.detail,
+           write ? "write" : "read",
+           id,
+           addr,
+           requested
+           ));
+    end
+  endfunction
+
+  // Every failed job of the run against the bursts since the last reset
+  function automatic void check_job_transfers();
+    int unsigned failed_jobs = 0;
+    foreach (port_jobs[j]) begin
+      if (port_jobs[j].last_stage == STAGE_OUTPUT) continue;
+      failed_jobs++;
+      for (int n = int'(port_reads_from); n < read_log.size(); n++) begin
+        check_burst(port_jobs[j], 1'b0, read_log[n].id, read_log[n].addr, read_log[n].beats,
+                    read_log[n].requested);
+      end
+      for (int n = int'(port_writes_from); n < write_log.size(); n++) begin
+        check_burst(port_jobs[j], 1'b1, write_log[n].id, write_log[n].addr, write_log[n].beats,
+                    write_log[n].requested);
+      end
+    end
+    if (failed_jobs == 0)
+      fail($sformatf("no failed job among %0d to check transfers of", port_jobs.size()));
+    note($sformatf(
+         "transfers of %0d failed jobs checked against %0d read and %0d write bursts",
+         failed_jobs,
+         read_log.size() - port_reads_from,
+         write_log.size() - port_writes_from
+         ));
   endfunction
 
   // ===========================================================================

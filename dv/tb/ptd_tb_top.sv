@@ -451,6 +451,7 @@ module ptd_tb_top
     if ($value$plusargs("case=%s", case_dir) && directed == test_name) u_case.run(case_dir);
     else if (u_bounds.known(directed)) u_bounds.run(directed);
     else u_tests.run(directed);
+    if ($test$plusargs("check_job_xfers")) u_tests.check_job_transfers();
 
     u_axi_chk.finish_check();
     if (u_mem.unused_faults() != "") fail(u_mem.unused_faults());
