@@ -2372,6 +2372,7 @@ module ptd_tb_tests
   localparam int unsigned STAGE_LOAD = 2;
   localparam int unsigned STAGE_WRITE_BACK = 3;
   localparam int unsigned STAGE_OUTPUT = 4;
+  localparam int unsigned STAGE_UNKNOWN = 7;
   localparam int unsigned JOB_BUFFERS = 6;
 
   typedef struct packed {
@@ -2420,10 +2421,7 @@ module ptd_tb_tests
       XFER_INPUT, XFER_HARQ_RD, XFER_ENC_IN: return STAGE_LOAD;
       XFER_HARQ_WR:                          return STAGE_WRITE_BACK;
       XFER_HARD, XFER_SOFT, XFER_ENC_OUT:    return STAGE_OUTPUT;
-      default: begin
-        fail($sformatf("DMA_ERR record names transfer %0d, no transfer of a job", transfer));
-        return STAGE_OUTPUT;
-      end
+      default:                               return STAGE_UNKNOWN;
     endcase
   endfunction
 
@@ -2520,6 +2518,15 @@ module ptd_tb_tests
     int unsigned failed_jobs = 0;
     foreach (port_jobs[j]) begin
       if (port_jobs[j].last_stage == STAGE_OUTPUT) continue;
+
+      // A record posted with its DETAIL masked names no transfer
+      if (port_jobs[j].last_stage == STAGE_UNKNOWN) begin
+        fail($sformatf(
+             "tag %08h: DMA_ERR record with transfer %0d, no transfer of a job",
+             port_jobs[j].tag,
+             port_jobs[j].detail[3:0]
+             ));
+      end
       failed_jobs++;
       for (int n = int'(port_reads_from); n < read_log.size(); n++) begin
         check_burst(port_jobs[j], 1'b0, read_log[n].id, read_log[n].addr, read_log[n].beats,
