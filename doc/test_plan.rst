@@ -573,6 +573,92 @@ fetch checker holds to that ring's base and index. Before that rule the
 checker took the ring of the higher base and failed these runs at the first
 decode-ring read, although ports, records and memory matched the model.
 
+1.5 Transfers of failed jobs
+----------------------------
+
+Sections 7, 8.6 and 12 of the interface specification limit the transfers
+that a failed job can make. With ``+check_job_xfers`` the testbench checks
+these limits on the AXI4 port at the end of the run, from the port log of
+section 1.2. Each job of the run is entered with its descriptor and its
+record. The addresses the job uses (section 7 of the specification) give its
+buffers, each with the ID and direction of its transfer. The transfers of a
+job fall into stages in the order the specification gives them: the table
+read of a decode job, the input and HARQ reads (for an encode job the input
+and table reads), the HARQ write-back and the output writes. A failed job can
+make transfers up to the stage its record names, and any later burst that
+covers one of its buffers fails the run. The stages allowed for each record
+are listed below.
+
+=====================================  =========================  ======================
+Record                                 Decode job                 Encode job
+=====================================  =========================  ======================
+BAD_FIELD, UNSUPPORTED or FETCH_ERR    No transfer                No transfer
+BAD_TABLE                              Table read                 Input and table reads
+DMA_ERR on the table read (code 3)     Table read                 Input and table reads
+DMA_ERR on the input read (code 1 or   Table, input and HARQ      Input and table reads
+4) or the HARQ read (code 2)           reads
+DMA_ERR on the HARQ write-back (8)     Reads and write-back       (none)
+DMA_ERR on an output write (9 to 11)   Every transfer             Every transfer
+=====================================  =========================  ======================
+
+Section 8.6 states the rule for a decode job with a bad table. For an encode
+job with a bad table the check allows the input and table reads and no output
+write, which matches the model, where the output buffer of such a job stays
+unchanged.
+
+A burst is not charged to a failed job when it also covers a buffer of the
+same ID and direction that some job of the run was allowed to use. A read can
+fetch whole beats past its buffer, and the jobs of a case can share a HARQ
+buffer, so the bytes of such a buffer are left out of the check. Case runs
+take each descriptor from its ring slot at the end of the run, because the
+slots of a case are never rewritten, and each record from the case. Directed
+runs enter every job they post. Jobs and bursts before the last reset are
+left out. A run with the plusarg fails when none of its jobs has failed.
+
+The check is on in the runs listed below.
+
+==========================================  ==========================================
+Runs                                        Failed jobs
+==========================================  ==========================================
+``table_mode``, ``axi_free_table``,         Bad tables (a repeated entry or an entry
+``desc_noise``,                             of K or more), read errors on tables,
+``corner_table_read_order``,                inputs and HARQ buffers, and parameter
+``corner_table_read_pairs`` and their       errors, among legal jobs
+``axi_free_*`` runs, ``corner_stream``,
+``axi_free_stream``
+``stream_mix``, ``stream_mix_once``,        Random decode and encode streams with bad
+``stream_tiny``, ``stream_tiny_fast``,      tables, parameter errors, fetch errors and
+``stream_faults``,                          DMA errors on every kind of transfer
+``stream_faults_slow``,
+``stream_enc_faults``,
+``stream_enc_slow``, ``axi_free_mix``,
+``axi_free_faults``, ``axi_free_enc``
+and ``stream_timer_*`` (default build)
+``table_err_bad_entry``, ``job_errors``     Directed bad tables and failed table,
+and ``no_xfer_after_err``                   input, HARQ and write-back transfers
+``badparam``, ``fetch_err``,                Parameter, fetch and DMA errors of the
+``fetch_err_burst``, ``dma_err_*``,         model cases
+``corner_harq_wb_err``,
+``axi_free_harq_wb_err`` and
+``dec_stop_stats``
+``job_errors_min``,                         The same kinds of failure on the build
+``no_xfer_after_err_min``,                  without options, where every encode job
+``badparam_reduced``, ``stream_mix_min``,   and every job that needs an option fails
+``stream_faults_min``,                      its checks
+``corner_stream_min``,
+``desc_noise_min`` and
+``dma_err_resp_swap_min``
+==========================================  ==========================================
+
+Two rules on disabled rings are checked on the port as well. The
+``fetch_disable_bound`` runs of section 1.2 fail on a descriptor read after a
+CTRL read returns ACTIVE clear (section 3.3). The ``fetch_err_disable`` runs
+clear ENABLE right after a failed descriptor beat and count the descriptor
+reads from the CTRL read that returns ACTIVE clear to the write that sets
+ENABLE again. Any such read fails the run, because the descriptors discarded
+after the failed beat must not be read again while the ring is disabled
+(section 4.2).
+
 2. Coverage measurement
 =======================
 
@@ -618,7 +704,8 @@ The report fails in each of the following cases:
 * a target that simulates RTL, or a run of ``dv/tests/top_tests.txt``, leaves
   no data,
 * a run stops without writing its data, except the two bound-checker runs of
-  ``test-siso`` that must stop and the runs of ``known_fail.txt``,
+  ``test-siso`` that must stop and a run of ``known_fail.txt`` whose failure
+  carries the text of its entry,
 * a run leaves a ``coverage.dat`` of its own or a data file without its
   command line,
 * a data line cannot be parsed or an exclusion matches no point,
@@ -1204,7 +1291,12 @@ The decode rate runs are in the Performance section of
 checked bit for bit against the model. A run that misses its rate or cycle
 limit compares its records and memory with the model and checks that the
 block is idle before it fails on the limit, so a known rate failure still
-checks its data. The memory answers every read and
+checks its data. Each entry of ``dv/tests/known_fail.txt`` gives the text
+that the failure of its run must carry, here the message of the rate check
+(for example ``bits per cycle, below 1.110``). ``make test`` and the coverage
+report count a listed run as a known failure only when its FAIL line carries
+that text, so a data mismatch, a checker failure or a crash of such a run
+fails them. The memory answers every read and
 write after exactly 200 cycles, in order and without stalls. Every job has
 K = 6,144, rate 1/3, eight windows and six iterations with early stop off. A
 run fails below 1.11 decoded bits per cycle (``+perf_min_rate``).

@@ -91,7 +91,7 @@ The targets of `make ci` are listed below.
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, on the testbench and on the proof harnesses (`make lint-formal`), with the waivers and their reasons in `rtl/lint/ptd_lint.vlt`, `dv/tb/ptd_tb_lint.vlt` and `formal/ptd_formal_lint.vlt`. `make format-check` holds every SystemVerilog file under `rtl/`, `formal/`, `dv/` and `syn/` to Verible's formatting with `rtl/lint/verible_format.flags`. A statement that Verible leaves as written, because it does not fit on a line, must have Verible's spacing between its tokens, and no line may pass 100 columns unless it holds only a comment or a string literal. |
-| `make test` | Unit and top-level tests in parallel (Test Plan section 1), including frames 0 to 23 of the sampled frames and the directed runs on rules of the specification (Test Plan section 1.2). A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the target. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
+| `make test` | Unit and top-level tests in parallel (Test Plan section 1), including frames 0 to 23 of the sampled frames and the directed runs on rules of the specification (Test Plan section 1.2). A run listed in `dv/tests/known_fail.txt` that fails with the text given for it there is reported as XFAIL and does not fail the target, and any other failure of it does. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
 | `make coverage` | The line, branch and cover-point report of the coverage runs against `doc/test_plan.rst` (Test Plan section 2). It fails on missing run data, an unparsed line, a point not hit or a figure under 90 %. |
 | `make formal` | SymbiYosys proofs of the QPP generator, of the job queue, of the end of a SISO array run and of the done rule of a SISO engine (Test Plan section 6). Anything but PASS fails. |
@@ -305,15 +305,13 @@ ptd_enc_output_flat       FAIL no kept reports
     at a time on an 8-core, 24 GB machine, beside nothing else that is
     large.
 * The testbench weaknesses below are known and not fixed.
-  - The case runs check records and memory, not which reads were issued,
-    so the rule that a table-mode decode job with a bad table makes no
-    transfer after its table read is not checked at the ports.
   - A reset in the middle of a half-iteration is placed by timing only,
     because the testbench watches the ports only.
-  - `dv/tests/known_fail.txt` matches a run by its name only, so a data
-    mismatch in a run listed there for its rate would also count as the
-    known failure. The performance runs compare memory and records before
-    they report a missed rate, and their logs tell the two apart.
+  - The check of the transfers of failed jobs (`+check_job_xfers`, Test
+    Plan section 1.5) passes a burst that also covers a buffer another job
+    of the run was allowed to use with the same ID and direction. A failed
+    job that shares its HARQ buffer with a later job is therefore not
+    checked on that buffer.
   - In a statement that Verible leaves as written, `make format-check` does
     not check the line breaks or the indentation of the continuation lines,
     because Verible gives no layout of its own for them with
