@@ -2494,6 +2494,11 @@ module ptd_tb_tests
                                       input logic [63:0] addr, input logic [8:0] beats,
                                       input logic [63:0] requested);
     job_buffer_t buffer;
+    string       direction;
+
+    // Strings of a conditional operator are padded to the longer one
+    if (write) direction = "write";
+    else direction = "read";
     for (int b = 0; b < JOB_BUFFERS; b++) begin
       buffer = job.buffers[b];
       if (buffer.stage <= job.last_stage || !buffer_hit(buffer, write, id, addr, beats)) continue;
@@ -2505,7 +2510,7 @@ module ptd_tb_tests
            job.index,
            job.status,
            job.detail,
-           write ? "write" : "read",
+           direction,
            id,
            addr,
            requested
