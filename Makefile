@@ -77,8 +77,8 @@ elab-minimal:
 # =============================================================================
 # Tests
 # =============================================================================
-# Every target in TESTS runs; a failure of one listed in dv/tests/known_fail.txt
-# is reported as XFAIL and does not fail the run
+# Every target in TESTS runs. A failure that carries the text its entry in
+# dv/tests/known_fail.txt gives is reported as XFAIL and does not fail the run.
 TESTS := test-regs test-ram test-siso test-dma test-derm test-array test-enc test-agu test-perm test-jq test-model test-top
 
 include dv/unit/common/unit.mk

@@ -615,6 +615,12 @@ slots of a case are never rewritten, and each record from the case. Directed
 runs enter every job they post. Jobs and bursts before the last reset are
 left out. A run with the plusarg fails when none of its jobs has failed.
 
+The check was seen to fail on a copy of the testbench with a narrower stage
+table. Where a bad-table decode job was allowed no transfer, ``table_mode``
+stopped at the table read of its first such job. Where a failed input or HARQ
+read allowed only the table read, ``job_errors`` and ``stream_faults`` stopped
+at the first input read of such a job. The copy is not kept.
+
 The check is on in the runs listed below.
 
 ==========================================  ==========================================
@@ -658,6 +664,8 @@ reads from the CTRL read that returns ACTIVE clear to the write that sets
 ENABLE again. Any such read fails the run, because the descriptors discarded
 after the failed beat must not be read again while the ring is disabled
 (section 4.2).
+A copy of ``fetch_err_disable`` that set ENABLE again before the count
+stopped on the two descriptor reads that followed.
 
 2. Coverage measurement
 =======================
@@ -1296,7 +1304,10 @@ that the failure of its run must carry, here the message of the rate check
 (for example ``bits per cycle, below 1.110``). ``make test`` and the coverage
 report count a listed run as a known failure only when its FAIL line carries
 that text, so a data mismatch, a checker failure or a crash of such a run
-fails them. The memory answers every read and
+fails them. On a copy whose expected data for ``throughput_harq`` had one
+byte changed, ``make test`` of the two listed runs failed on the 1 byte that
+differed, and the earlier match by name alone reported it as the known
+failure. The memory answers every read and
 write after exactly 200 cycles, in order and without stalls. Every job has
 K = 6,144, rate 1/3, eight windows and six iterations with early stop off. A
 run fails below 1.11 decoded bits per cycle (``+perf_min_rate``).
