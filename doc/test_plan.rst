@@ -1306,8 +1306,8 @@ report count a listed run as a known failure only when its FAIL line carries
 that text, so a data mismatch, a checker failure or a crash of such a run
 fails them. On a copy whose expected data for ``throughput_harq`` had one
 byte changed, ``make test`` of the two listed runs failed on the 1 byte that
-differed, and the earlier match by name alone reported it as the known
-failure. The memory answers every read and
+differed. The same copy with the match by name alone, as it was before this
+rule, reported that mismatch as the known failure and passed. The memory answers every read and
 write after exactly 200 cycles, in order and without stalls. Every job has
 K = 6,144, rate 1/3, eight windows and six iterations with early stop off. A
 run fails below 1.11 decoded bits per cycle (``+perf_min_rate``).
