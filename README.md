@@ -85,13 +85,19 @@ for all reset runs, memory compared in performance runs before a missed rate
 is reported, first-cycle accesses in the older reset runs) and documents. On
 them `make tb-lint`, `make format-check` and the 245 top-level runs of `make
 test-top` without coverage were run, with the same result.
+The known-failure entries now name the failure they expect, and 48 runs
+check the transfers of their failed jobs on the port (Test Plan section
+1.5). After that change `make tb-lint`, `make format-check` and the 52 runs
+whose checks changed were run one at a time. They are the 48 runs of the
+transfer check, both `fetch_err_disable` runs and the two known failures,
+which failed on their rate only. The other top-level runs were not run again.
 
 The targets of `make ci` are listed below.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, on the testbench and on the proof harnesses (`make lint-formal`), with the waivers and their reasons in `rtl/lint/ptd_lint.vlt`, `dv/tb/ptd_tb_lint.vlt` and `formal/ptd_formal_lint.vlt`. `make format-check` holds every SystemVerilog file under `rtl/`, `formal/`, `dv/` and `syn/` to Verible's formatting with `rtl/lint/verible_format.flags`. A statement that Verible leaves as written, because it does not fit on a line, must have Verible's spacing between its tokens, and no line may pass 100 columns unless it holds only a comment or a string literal. |
-| `make test` | Unit and top-level tests in parallel (Test Plan section 1), including frames 0 to 23 of the sampled frames and the directed runs on rules of the specification (Test Plan section 1.2). A run listed in `dv/tests/known_fail.txt` is reported as XFAIL and does not fail the target. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
+| `make test` | Unit and top-level tests in parallel (Test Plan section 1), including frames 0 to 23 of the sampled frames and the directed runs on rules of the specification (Test Plan section 1.2). A run listed in `dv/tests/known_fail.txt` that fails with the text given for it there is reported as XFAIL and does not fail the target, and any other failure of it does. With `COVERAGE=1`, as in `make ci`, the same runs are built with Verilator line and user coverage. |
 | `make elab` | Yosys reads both builds and rejects undriven nets, multiple drivers, combinational loops and latches. |
 | `make coverage` | The line, branch and cover-point report of the coverage runs against `doc/test_plan.rst` (Test Plan section 2). It fails on missing run data, an unparsed line, a point not hit or a figure under 90 %. |
 | `make formal` | SymbiYosys proofs of the QPP generator, of the job queue, of the end of a SISO array run and of the done rule of a SISO engine (Test Plan section 6). Anything but PASS fails. |
@@ -138,6 +144,7 @@ section number without a document refers to the interface specification.
 | Top-level stress runs on fixed seeds (random mixed decode and encode streams with legal and illegal jobs, an SLVERR or DECERR on a transfer of every kind, ring control during descriptor reads, a full completion ring with writes in flight, reset with every queue full), both builds, the pipelined section of `dv/tests/top_tests.txt` | 29 of 29 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | AXI4 port checks on every top-level run (Test Plan section 1.1), the manager against the rules of section 2.4 and the memory responses against the requests of each ID, with a memory that reorders responses across IDs, interleaves read data and stalls every channel | no checker failure in any of the 245 runs of both builds, 21 of them with the widest memory freedom (`axi_free_*`). 243 pass, and `throughput_harq` and `enc_stream_k96` fail on their rate only | every run | `make test-top` |
 | Interrupt reference on the ports (`+irq_ref`): `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, each completion burst a write of its own | 23 of 23 runs pass | `irq` and every read at the exact latencies of section 6 | `make test-top` (`stream_timer_*`, `irq_*_ref*`, `cpl_page_ref*`, `cpl_base_busy*`, `cpl_cons_ignored*`, `irq_coal_edges*`, `irq_mask_pending*`, `irq_w1c_race*`) |
+| Transfers of failed jobs on the port (`+check_job_xfers`, Test Plan section 1.6): bad tables, parameter and fetch errors, and DMA errors on every kind of transfer | no burst past the failing stage for 936 failed jobs in 48 runs, 40 on the default build and 8 on the build without options | none after the stage the record names (sections 7, 8.6 and 12) | `make test-top` |
 | Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
 | Descriptors CONS runs ahead of the records of its ring behind a full completion ring of 4 entries, decode and encode ring | 23 and 43 on the default build, 24 and 18 on the build without options | at most 25 and 44, 20 for the encode ring without the encoder (section 4.3) | `make test-top` (`cpl_full_cons*`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
@@ -300,15 +307,13 @@ ptd_enc_output_flat       FAIL no kept reports
     at a time on an 8-core, 24 GB machine, beside nothing else that is
     large.
 * The testbench weaknesses below are known and not fixed.
-  - The case runs check records and memory, not which reads were issued,
-    so the rule that a table-mode decode job with a bad table makes no
-    transfer after its table read is not checked at the ports.
   - A reset in the middle of a half-iteration is placed by timing only,
     because the testbench watches the ports only.
-  - `dv/tests/known_fail.txt` matches a run by its name only, so a data
-    mismatch in a run listed there for its rate would also count as the
-    known failure. The performance runs compare memory and records before
-    they report a missed rate, and their logs tell the two apart.
+  - The check of the transfers of failed jobs (`+check_job_xfers`, Test
+    Plan section 1.6) passes a burst that also covers a buffer another job
+    of the run was allowed to use with the same ID and direction. A failed
+    job that shares its HARQ buffer with a later job is therefore not
+    checked on that buffer.
   - In a statement that Verible leaves as written, `make format-check` does
     not check the line breaks or the indentation of the continuation lines,
     because Verible gives no layout of its own for them with
