@@ -38,10 +38,16 @@ create_clock -name io_clock -period $clk_period
 #                       5,265 endpoints failed hold by up to 258 ps and hold
 #                       repair stopped at its buffer limit. With it, none
 #                       failed setup or hold on the same parasitics.
+#   ptd_agu_table_flat  600 ps over 6,797 flops (557 to 648 ps) and 621 ps
+#                       over its 96 macros on the 291 um die, on placement
+#                       parasitics after clock-tree synthesis. Without it,
+#                       1,202 endpoints failed hold by up to 467 ps before
+#                       repair. With it, 72 failed hold by up to 51 ps.
 set piece_latency {
   ptd_derm_body_flat  220
   ptd_llr_store_flat  760
   ptd_array_glue_flat 390
+  ptd_agu_table_flat  600
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {
