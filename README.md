@@ -243,8 +243,17 @@ ptd_enc_output_flat       FAIL no kept reports
   pointer and takes 30 cycles a job, a one-job-at-a-time stage. Splitting it
   into two stages that run ahead of the encode stage gave 19.4 bits per
   cycle in a unit run of the same jobs, but 15.2 at the top level, where the
-  input reads wait for read bursts held by descriptor reads. That change is
-  not in this release.
+  input reads wait for read bursts held by descriptor reads. A second
+  attempt added to that split a minimum spacing of 24 cycles between the
+  input reads of successive jobs and a write path of `ptd_dma` whose W
+  channel starts at the grant and bypasses its queues when they are empty.
+  It reached 16.045 bits per cycle in `make test-top`, but the rate fell to
+  14.4 to 15.9 with a spacing of 20, 26 or 28 cycles, and the changed DMA
+  paths were not synthesized. Neither attempt is in this release, and 15.5
+  is the best figure of the release. The job queue writes a completion
+  record burst as soon as none is in flight, which takes about one of the
+  eight write bursts during such a stream, so batching records while an
+  encode stream runs is the next step.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
