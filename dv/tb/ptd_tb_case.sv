@@ -93,6 +93,13 @@ module ptd_tb_case
     return value;
   endfunction
 
+  function automatic string directory_of(input string path);
+    for (int i = path.len() - 1; i >= 0; i--) begin
+      if (path[i] == "/") return path.substr(0, i - 1);
+    end
+    return ".";
+  endfunction
+
   bit setup_to_wait = 1'b0;
 
   task automatic run_setup(input string path);
@@ -100,6 +107,7 @@ module ptd_tb_case
     string                  line;
     string                  command;
     string                  resp;
+    string                  image;
     longint unsigned        low;
     longint unsigned        high;
     logic            [31:0] offset;
@@ -124,6 +132,11 @@ module ptd_tb_case
           fail($sformatf("bad setup line '%s'", line));
         end
         wait_case(count);
+      end else if (command == "LOAD") begin
+        if ($sscanf(line, "%s %s", command, image) != 2) begin
+          fail($sformatf("bad setup line '%s'", line));
+        end
+        void'(u_mem.mem.apply_hex({directory_of(path), "/", image}, 1'b0));
       end else if (command == "ERR_RD" || command == "ERR_WR") begin
         if ($sscanf(line, "%s %h %h %s", command, low, high, resp) != 4) begin
           fail($sformatf("bad setup line '%s'", line));
