@@ -576,6 +576,275 @@ def random_stream(defn, seed):
 
 
 # =============================================================================
+# Soak streams
+# =============================================================================
+
+# Block sizes of the common LTE QPP table
+QPP_SIZES = (list(range(40, 513, 8)) + list(range(528, 1025, 16)) + list(range(1056, 2049, 32))
+             + list(range(2112, 6145, 64)))
+
+RECOMMENDED_SCALE = [8, 9, 10, 11, 12, 13, 14]
+CRC_CODES         = [(8, 0x9B), (16, 0x1021), (24, CRC24_POLY)]
+SOAK_TABLE_KINDS  = ["qpp", "random", "random", "swapped_identity", "reverse", "bank_sweep",
+                     "duplicate", "range", "high_bit"]
+BAD_ADDRESS       = [{"in_addr": 48}, {"out_addr": 63}, {"table_addr": 50}]
+
+
+def window_edge_sizes():
+    """(K, M) pairs whose window lies a few steps either side of a sub-window edge."""
+    pairs = []
+    for windows in (1, 2, 4, 8):
+        for n in range(0, 193):
+            for delta in (-8, -4, -2, 2, 4, 8):
+                steps = 32 * n + delta
+                k = windows * steps
+                if steps > 0 and steps % 2 == 0 and k % 8 == 0 and 40 <= k <= 6144:
+                    pairs.append((k, windows))
+    return pairs
+
+
+WINDOW_EDGES = window_edge_sizes()
+
+
+def rv_start(k, m, rv):
+    """K0 of redundancy version rv, placed as in LTE on the circular buffer of this block."""
+    ncb = ratematch.ncb_of(k, m)
+    rows = -(-(k + 4) // 32)
+    return rows * (2 * -(-ncb // (8 * rows)) * rv + 2) % ncb
+
+
+def soak_settings(defn):
+    """Ring sizes and coalescing drawn from the seed where the case leaves them open."""
+    rng = np.random.default_rng(seed_of(f"{defn.get('seed', defn['name'])}/soak/rings"))
+    draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
+    drawn = dict(dec_ring_log2=draw(2, 4), enc_ring_log2=draw(2, 4), cpl_ring_log2=draw(2, 5),
+                 coal_count=draw(0, 6), coal_timeout=[0, 0, 50, 400][draw(0, 3)], irq_mask=0xF)
+    for key, value in drawn.items():
+        defn.setdefault(key, value)
+
+
+def soak_stream(defn, seed):
+    """Decode and encode jobs of every kind, in bursts that fit the rings between drains."""
+    params = defn["soak"]
+    build = {**job.FULL_BUILD, **{k: bool(v) for k, v in defn["build"].items()}}
+    rng = np.random.default_rng(seed_of(f"{seed}/soak"))
+    draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
+    chance = lambda p: bool(rng.random() < p)
+    pick = lambda items: items[draw(0, len(items) - 1)]
+    k_max = params.get("k_max", 6144)
+    big_k = params.get("big_k", 0.1)
+    room = {"dec": (1 << defn["dec_ring_log2"]) - 1, "enc": (1 << defn["enc_ring_log2"]) - 1}
+    drain = params.get("drain", True)
+    option_share = params.get("option_share", 1.0)
+    sizes = [k for k in QPP_SIZES if k <= k_max]
+    edges = [pair for pair in WINDOW_EDGES if pair[0] <= k_max]
+
+    def block_size():
+        roll = rng.random()
+        if roll < 0.12:
+            return 40, 0
+        if roll < 0.12 + big_k and k_max >= 6144:
+            return 6144, 0
+        if roll < 0.45:
+            return pick(edges)
+        return pick(sizes), 0
+
+    def code(spec):
+        m = draw(2, 3)
+        spec["memory"] = m
+        spec["poly_fb"], spec["poly_ff"] = pick(CODES[m])
+
+    def rate(spec, rv):
+        k, m = spec["k"], spec["memory"]
+        ncb = ratematch.ncb_of(k, m)
+        e_min, e_max = -(-20 * k // 19), 5 * k
+        spec["e"] = pick([e_min, e_max, ncb, draw(e_min, min(e_max, ncb)), draw(e_min, e_max)])
+        roll = rng.random()
+        if roll < 0.6:
+            spec["k0"] = rv_start(k, m, rv)
+        elif roll < 0.8:
+            spec["k0"] = pick([0, k - 1, k, k + 2 * m - 1, k + 2 * m, 3 * k + 2 * m - 1,
+                               3 * k + 2 * m, ncb - 1])
+        else:
+            spec["k0"] = draw(0, ncb - 1)
+        if chance(0.3):
+            period = draw(1, 32)
+            spec["punct_period"] = period
+            spec["punct_mask"] = draw(1, (1 << period) - 1)
+
+    def decoder_settings(spec):
+        k = spec["k"]
+        spec["soft_out"] = int(chance(0.5))
+        spec["in_shift"] = draw(-3, 3) if chance(0.3) else 0
+        spec["dec_shift"] = draw(0, 3) if chance(0.3) else 0
+        spec["llr_gain"] = 6.0 * 2.0 ** (spec["dec_shift"] - spec["in_shift"])
+        spec["ebn0_db"] = round(float(rng.uniform(-0.5, 3.5)), 2)
+        longest = 32 if k <= 512 and chance(0.3) else (8 if k <= 2048 else 6)
+        spec["half_limit"] = draw(1, longest)
+        spec["min_half"] = draw(0, spec["half_limit"])
+        spec["stab_en"] = int(chance(0.5))
+        if chance(0.5):
+            spec["crc"] = True
+            spec["crc_len"], spec["crc_poly"] = pick(CRC_CODES)
+        else:
+            spec["crc_len"], spec["crc_poly"] = 0, 0
+        spec["scale"] = RECOMMENDED_SCALE if chance(0.6) else [draw(0, 16) for _ in range(draw(1, 6))]
+
+    def fault(spec, kinds):
+        kind = pick(kinds)
+        entry = {"on": kind, "resp": pick(["SLVERR", "DECERR"]), "at": round(float(rng.random()), 3)}
+        if kind == "desc":
+            entry["beat"] = draw(0, 3)
+        spec["faults"] = [entry]
+
+    specs = []
+    processes = []
+    queued = {"dec": 0, "enc": 0}
+    cpl_fault = params.get("cpl_fault", 0.0)
+    while len(specs) < params["jobs"]:
+        number = len(specs)
+        ring = "enc" if build["encoder"] and chance(params.get("enc_share", 0.35)) else "dec"
+        spec = {"ring": ring}
+        process = None
+
+        # Retransmission on an open HARQ process
+        if ring == "dec" and processes and chance(params.get("retx_share", 0.3)):
+            process = pick(processes)
+            first = process["first"]
+            for key in ("k", "memory", "poly_fb", "poly_ff", "crc", "crc_len", "crc_poly"):
+                if key in first:
+                    spec[key] = first[key]
+            decoder_settings(spec)
+            for key in ("crc", "crc_len", "crc_poly"):
+                if key in first:
+                    spec[key] = first[key]
+            spec["harq_mode"] = 2
+            spec["harq_buffer"] = process["buffer"]
+            process["rv"] = (process["rv"] + pick([1, 2, 3])) % 4
+            rate(spec, process["rv"])
+            k = spec["k"]
+            windows = [w for w in (0, 1, 2, 4, 8) if (k // (w or (8 if k % 16 == 0 else 4))) % 2 == 0]
+            spec["windows"] = pick(windows)
+            process["left"] -= 1
+            if process["left"] == 0:
+                processes.remove(process)
+        else:
+            spec["k"], windows = block_size()
+            code(spec)
+            rate(spec, draw(0, 3))
+            if ring == "dec":
+                k = spec["k"]
+                choices = [w for w in (0, 1, 2, 4, 8) if (k // (w or (8 if k % 16 == 0 else 4))) % 2 == 0]
+                spec["windows"] = windows or pick(choices)
+                decoder_settings(spec)
+                spec["harq_mode"] = pick([0, 0, 1, 2])
+            if chance(params.get("table_share", 0.25)):
+                spec["table"] = pick(SOAK_TABLE_KINDS)
+            if ring == "dec" and spec["harq_mode"] and "table" not in spec and chance(0.5):
+                spec["harq_buffer"] = f"process{number}"
+                processes.append({"first": spec, "buffer": spec["harq_buffer"], "rv": 0,
+                                  "left": draw(1, 4)})
+                if spec["harq_mode"] == 1:
+                    spec["k0"] = rv_start(spec["k"], spec["memory"], 0)
+
+        # Builds without options run mostly jobs that need none
+        if not chance(option_share) and process is None and "harq_buffer" not in spec:
+            spec.pop("table", None)
+            if ring == "dec":
+                spec["soft_out"] = 0
+                spec["harq_mode"] = 0
+
+        # Parameter errors and DMA errors, one kind per job
+        if chance(params.get("bad_share", 0.1)):
+            if chance(0.15):
+                spec["addr_high"] = dict(pick(BAD_ADDRESS))
+            else:
+                spec["override"] = dict(pick(BAD_ENCODE if ring == "enc" else BAD_DECODE)[1])
+        elif chance(params.get("fault_share", 0.15)):
+            kinds = ["desc", "in", "out"]
+            if "table" in spec:
+                kinds.append("table")
+            if ring == "dec" and spec.get("harq_mode") == 2:
+                kinds.append("harq_rd")
+            if ring == "dec" and spec.get("harq_mode") and "harq_buffer" not in spec:
+                kinds.append("harq_wr")
+            if ring == "dec" and spec.get("soft_out"):
+                kinds.append("soft")
+            fault(spec, kinds)
+        if cpl_fault and chance(cpl_fault):
+            record = draw(0, (1 << defn["cpl_ring_log2"]) - 1)
+            spec.setdefault("faults", []).append({"on": "cpl", "record": record,
+                                                  "resp": pick(["SLVERR", "DECERR"])})
+            cpl_fault = 0.0
+
+        # A drain before the ring would hold more than it may
+        if drain and specs and (queued[ring] == room[ring] or chance(params.get("drain_share", 0.05))):
+            specs[-1]["wait_after"] = True
+            queued = {"dec": 0, "enc": 0}
+        queued[ring] += 1
+        specs.append(spec)
+
+    # An error range stays on its slot, so a failed descriptor read is only
+    # placed on the last job that a slot holds
+    last_in_slot = {}
+    position = {"dec": 0, "enc": 0}
+    for number, spec in enumerate(specs):
+        slot = position[spec["ring"]] % (room[spec["ring"]] + 1)
+        last_in_slot[(spec["ring"], slot)] = number
+        position[spec["ring"]] += 1
+    position = {"dec": 0, "enc": 0}
+    for number, spec in enumerate(specs):
+        slot = position[spec["ring"]] % (room[spec["ring"]] + 1)
+        position[spec["ring"]] += 1
+        for entry in spec.get("faults", []):
+            if entry["on"] == "desc" and last_in_slot[(spec["ring"], slot)] != number:
+                entry["on"] = "in"
+                entry.pop("beat")
+    return specs
+
+
+def soak_plusargs(name, abandoned=None):
+    """Memory timing, polling and interrupt settings of a soak run, drawn from its name."""
+    rng = np.random.default_rng(seed_of(f"{name}/soak/bus"))
+    draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
+    pick = lambda items: items[draw(0, len(items) - 1)]
+    args = ["+check_irq", f"+poll_gap={pick([10, 40, 150, 400])}"]
+    for channel in ("rd", "wr"):
+        low = pick([1, 5, 20, 100, 200])
+        args += [f"+axi_{channel}_lat={low}", f"+axi_{channel}_lat_max={low + pick([0, 40, 300, 1000])}"]
+    args += [f"+axi_ready_pct={pick([100, 90, 70, 50, 30, 15])}", f"+axi_gap_pct={pick([0, 10, 30, 50])}"]
+    if draw(0, 3) == 0:
+        args.append("+axi_reorder=0")
+    elif draw(0, 2) == 0:
+        args.append("+axi_interleave")
+    if draw(0, 2) == 0:
+        args += [f"+axi_stall_permille={pick([2, 10, 20])}", f"+axi_stall_max={pick([50, 300])}"]
+    if abandoned:
+        args += [f"+reset_case={abandoned}", "+reset_at=rd", "+reset_id=0",
+                 f"+reset_beat={draw(0, 3)}", f"+reset_nth={draw(1, 2)}",
+                 f"+reset_delay={pick([0, 30, 400, 2000])}"]
+    return args
+
+
+def soak_definition(name, build="default"):
+    """Case definition of a soak seed, with a reset in about one seed of six."""
+    rng = np.random.default_rng(seed_of(f"{name}/soak/shape"))
+    options = build == "default"
+    defn = {"name": name, "seed": name,
+            "build": dict(job.FULL_BUILD) if options else {key: False for key in job.FULL_BUILD},
+            "notes": ["Soak stream drawn from the seed name."],
+            "soak": {"jobs": int(rng.integers(30, 91)), "cpl_fault": 0.02,
+                     "option_share": 1.0 if options else 0.2}}
+    abandoned = None
+    if rng.random() < 1 / 6:
+        abandoned = {"name": f"{name}_abandoned", "seed": f"{name}/abandoned", "build": defn["build"],
+                     "dec_ring_log2": 6, "enc_ring_log2": 6, "cpl_ring_log2": 2,
+                     "soak": {"jobs": 24, "drain": False, "k_max": 2048,
+                              "option_share": defn["soak"]["option_share"]}}
+    return defn, abandoned
+
+
+# =============================================================================
 # Case assembly
 # =============================================================================
 
@@ -592,6 +861,9 @@ def generate(definition, outdir):
     listed = defn.get("jobs", [])
     if "random" in defn:
         listed = listed + random_stream(defn, defn.get("seed", case.name))
+    if "soak" in defn:
+        soak_settings(defn)
+        listed = listed + soak_stream(defn, defn.get("seed", case.name))
     specs = [{**defn.get("defaults", {}), **spec} for spec in listed]
     ring_of = [job.RING_ENC if spec.get("ring", "dec") == "enc" else job.RING_DEC for spec in specs]
 
@@ -609,10 +881,11 @@ def generate(definition, outdir):
         case.packed = {"in": case.alloc.take(sum(d["k"] // 8 for d in enc)),
                        "out": case.output_buffer(sum(-(-d["e"] // 8) for d in enc))}
 
-    # A slot can only be reused by the descriptor already in it, because the
-    # setup commands cannot write memory.
+    # A new descriptor in a reused slot is loaded by the set-up, which is safe
+    # only once a WAIT has drained the job that held the slot before
     jobs = []
     per_ring = {job.RING_DEC: [], job.RING_ENC: []}
+    drained = -1
     for n, spec in enumerate(specs):
         ring = ring_of[n]
         position = len(per_ring[ring])
@@ -620,9 +893,13 @@ def generate(definition, outdir):
             earlier = per_ring[ring][position - (1 << sizes[ring])]
             info = dict(earlier, number=n, spec=spec, faults=[], again=True)
         else:
-            if position >= 1 << sizes[ring]:
-                raise ValueError(f"job {n} needs a new descriptor in a reused ring slot")
+            refill = position >= 1 << sizes[ring]
+            if refill and per_ring[ring][position - (1 << sizes[ring])]["number"] > drained:
+                raise ValueError(f"job {n} needs a new descriptor in a slot still in use")
             info = build_job(case, spec, n)
+            info["refill"] = refill
+        if spec.get("wait_after"):
+            drained = n
         info["index"] = position % (1 << sizes[ring])
         jobs.append(info)
         per_ring[ring].append(info)
@@ -631,7 +908,7 @@ def generate(definition, outdir):
     cpl_base = case.alloc.take(job.CPL_BYTES << cpl_log2, 32)
     for info in jobs:
         info["slot"] = bases[info["ring"]] + job.DESC_BYTES * info["index"]
-        if not info.get("again"):
+        if not info.get("again") and not info.get("refill"):
             case.load(info["slot"], job.pack_descriptor(info["fields"]))
 
     # injected errors
@@ -660,6 +937,8 @@ def generate(definition, outdir):
     results = {job.RING_DEC: [], job.RING_ENC: []}
     for ring, infos in per_ring.items():
         for info in infos:
+            if not info.get("again"):
+                case.mem.write(info["slot"], np.frombuffer(job.pack_descriptor(info["fields"]), np.uint8))
             resp = case.mem.read_response(info["slot"], job.DESC_BYTES)
             if resp:
                 result = job.fetch_error(ring, info["index"], resp)
@@ -688,6 +967,10 @@ def generate(definition, outdir):
         defn.setdefault("notes", []).append(f"{noisy_bits} descriptor bits differ from the clean descriptors.")
 
     os.makedirs(outdir, exist_ok=True)
+    for info in jobs:
+        if info.get("refill"):
+            raw = np.frombuffer(job.pack_descriptor(info["fields"]), np.uint8)
+            write_hex(os.path.join(outdir, f"desc_{info['number']}.hex"), [(info["slot"], raw)])
     write_hex(os.path.join(outdir, "mem.hex"), merge(case.preload))
     write_expect(os.path.join(outdir, "expect.hex"), case)
     write_cpl(os.path.join(outdir, "cpl.txt"), results)
@@ -793,6 +1076,8 @@ def write_setup(path, case, jobs, sizes, bases, cpl_log2, cpl_base, errors):
                 written[ring] = produced[ring]
 
     for submitted, info in enumerate(jobs, start=1):
+        if info.get("refill"):
+            lines.append(f"LOAD desc_{info['number']}.hex")
         produced[info["ring"]] += 1
         if defn.get("doorbell", "each") == "each":
             doorbells()
@@ -847,9 +1132,22 @@ def write_info(path, case, jobs, sizes, cpl_log2):
 
 def main():
     parser = argparse.ArgumentParser(description="Write one testbench case directory.")
-    parser.add_argument("definition", help="case definition (JSON)")
+    parser.add_argument("definition", help="case definition (JSON), or the seed name with --soak")
     parser.add_argument("outdir", help="case directory to write")
+    parser.add_argument("--soak", action="store_true",
+                        help="draw a soak case and its plusargs (plusargs.txt) from the seed name")
+    parser.add_argument("--build", choices=("default", "minimal"), default="default")
     args = parser.parse_args()
+    if args.soak:
+        definition, abandoned = soak_definition(args.definition, args.build)
+        reset_dir = None
+        if abandoned:
+            reset_dir = os.path.join(args.outdir, "abandoned")
+            generate(abandoned, reset_dir)
+        generate(definition, args.outdir)
+        with open(os.path.join(args.outdir, "plusargs.txt"), "w") as out:
+            out.write(" ".join(soak_plusargs(args.definition, reset_dir)) + "\n")
+        return
     with open(args.definition) as src:
         definition = json.load(src)
     definition.setdefault("name", os.path.splitext(os.path.basename(args.definition))[0])

@@ -667,6 +667,61 @@ def test_conflict_tables():
     assert 0 < np.count_nonzero(swapped != np.arange(k)) <= 12
 
 
+def test_soak_streams():
+    import tempfile
+
+    import gen_case
+
+    seen = set()
+    for name in ("selftest_soak_a", "selftest_soak_b", "selftest_soak_c"):
+        definition, _ = gen_case.soak_definition(name)
+        definition["soak"]["k_max"] = 1024
+        with tempfile.TemporaryDirectory() as outdir:
+            case, jobs = gen_case.generate(definition, outdir)
+            with open(os.path.join(outdir, "setup.txt")) as src:
+                setup = [line.split() for line in src if not line.startswith("#")]
+
+        # no ring holds more than size - 1 descriptors between drains
+        room = {job.RING_DEC: (1 << case.defn["dec_ring_log2"]) - 1,
+                job.RING_ENC: (1 << case.defn["enc_ring_log2"]) - 1}
+        queued = {job.RING_DEC: 0, job.RING_ENC: 0}
+        for info in jobs:
+            queued[info["ring"]] += 1
+            assert queued[info["ring"]] <= room[info["ring"]], (name, info["number"])
+            if info["spec"].get("wait_after"):
+                queued = {job.RING_DEC: 0, job.RING_ENC: 0}
+
+        # every reloaded slot is loaded after a WAIT and before its doorbell
+        loads = [i for i, line in enumerate(setup) if line[0] == "LOAD"]
+        waits = [i for i, line in enumerate(setup) if line[0] == "WAIT"]
+        assert len(loads) == sum(1 for info in jobs if info.get("refill"))
+        assert all(any(w < i for w in waits) for i in loads)
+
+        for info in jobs:
+            spec, result = info["spec"], info["result"]
+            seen.add(("status", result.status))
+            seen.add(("ring", info["ring"]))
+            seen.add(("refill", bool(info.get("refill"))))
+            seen.add(("table", spec.get("table", "none")))
+            if spec.get("harq_buffer") and spec.get("harq_mode") == 2 and result.status == job.ST_OK:
+                seen.add(("combine", True))
+            if info["fields"]["k"] == 40:
+                seen.add(("k40", True))
+    for item in [("status", code) for code in (0, 1, 3, 4, 5)] + [("refill", True), ("combine", True),
+                                                            ("k40", True), ("table", "duplicate")]:
+        assert item in seen, item
+
+    # a new descriptor in a slot that no WAIT has drained is refused
+    definition = dict(name="selftest_refill", dec_ring_log2=1, jobs=[dict(k=40), dict(k=48), dict(k=56)])
+    with tempfile.TemporaryDirectory() as outdir:
+        try:
+            gen_case.generate(definition, outdir)
+        except ValueError:
+            pass
+        else:
+            raise AssertionError("slot reused before a drain")
+
+
 def main():
     tests = [(name, fn) for name, fn in globals().items() if name.startswith("test_") and callable(fn)]
     for name, fn in tests:
