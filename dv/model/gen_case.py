@@ -703,7 +703,7 @@ def soak_stream(defn, seed):
     cpl_fault = params.get("cpl_fault", 0.0)
     while len(specs) < params["jobs"]:
         number = len(specs)
-        ring = "enc" if build["encoder"] and chance(params.get("enc_share", 0.35)) else "dec"
+        ring = "enc" if chance(params.get("enc_share", 0.35 if build["encoder"] else 0.15)) else "dec"
         spec = {"ring": ring}
         process = None
 
@@ -819,6 +819,8 @@ def soak_plusargs(name, abandoned=None):
         args.append("+axi_interleave")
     if draw(0, 2) == 0:
         args += [f"+axi_stall_permille={pick([2, 10, 20])}", f"+axi_stall_max={pick([50, 300])}"]
+    if not abandoned and draw(0, 1) == 0:
+        args.append("+irq_ref")
     if abandoned:
         args += [f"+reset_case={abandoned}", "+reset_at=rd", "+reset_id=0",
                  f"+reset_beat={draw(0, 3)}", f"+reset_nth={draw(1, 2)}",
@@ -1144,7 +1146,13 @@ def main():
         if abandoned:
             reset_dir = os.path.join(args.outdir, "abandoned")
             generate(abandoned, reset_dir)
-        generate(definition, args.outdir)
+        case, jobs = generate(definition, args.outdir)
+
+        # The job list as a plain definition, for cutting a failing seed down
+        listed = {key: value for key, value in case.defn.items() if key != "soak"}
+        listed["jobs"] = [info["spec"] for info in jobs]
+        with open(os.path.join(args.outdir, "definition.json"), "w") as out:
+            json.dump(listed, out, indent=1)
         with open(os.path.join(args.outdir, "plusargs.txt"), "w") as out:
             out.write(" ".join(soak_plusargs(args.definition, reset_dir)) + "\n")
         return

@@ -29,7 +29,7 @@ TB_C_minimal := $(CHECK_MIN_F)
 
 TB_DEPS := $(TB_SOURCES) $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f syn/models/*.v)
 
-.PHONY: tb-build tb-lint test-top
+.PHONY: tb-build tb-lint test-top soak
 
 tb-build: $(BUILD)/tb_$(BUILD_CFG)/Vptd_tb_top
 
@@ -52,3 +52,11 @@ tb-lint:
 	$(VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps rtl/lint/ptd_lint.vlt \
 	  $(TB_DIR)/ptd_tb_lint.vlt --top-module ptd_tb_top -f $(DEFAULT_F) -f $(CHECK_F) $(TB_SOURCES)
 	$(SLANG) -q --top ptd_tb_top -f $(DEFAULT_F) -f $(CHECK_F) $(TB_SOURCES)
+
+# Random mixed traffic outside make test, one seed at a time
+SOAK_SEEDS ?= 20
+SOAK_FIRST ?= 1
+SOAK_BUILD ?= default
+
+soak: $(BUILD)/tb_$(SOAK_BUILD)/Vptd_tb_top
+	PYTHON=$(PYTHON) $(TB_DIR)/run_soak.sh $(SOAK_SEEDS) $(SOAK_FIRST) $(BUILD) $(SOAK_BUILD)
