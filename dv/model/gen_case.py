@@ -619,8 +619,7 @@ def soak_settings(defn):
     draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
     drawn = dict(dec_ring_log2=draw(2, 4), enc_ring_log2=draw(2, 4), cpl_ring_log2=draw(2, 5),
                  coal_count=draw(0, 6), coal_timeout=[0, 0, 50, 400][draw(0, 3)], irq_mask=0xF)
-    for key, value in drawn.items():
-        defn.setdefault(key, value)
+    return {**drawn, **defn}
 
 
 def soak_stream(defn, seed):
@@ -858,13 +857,14 @@ def ring_log2(count, minimum):
 
 
 def generate(definition, outdir):
+    if "soak" in definition:
+        definition = soak_settings(definition)
     case = Case(definition)
     defn = case.defn
     listed = defn.get("jobs", [])
     if "random" in defn:
         listed = listed + random_stream(defn, defn.get("seed", case.name))
     if "soak" in defn:
-        soak_settings(defn)
         listed = listed + soak_stream(defn, defn.get("seed", case.name))
     specs = [{**defn.get("defaults", {}), **spec} for spec in listed]
     ring_of = [job.RING_ENC if spec.get("ring", "dec") == "enc" else job.RING_DEC for spec in specs]
