@@ -573,6 +573,72 @@ fetch checker holds to that ring's base and index. Before that rule the
 checker took the ring of the higher base and failed these runs at the first
 decode-ring read, although ports, records and memory matched the model.
 
+1.5 Soak runs
+-------------
+
+A soak run submits one long stream that mixes every kind of job the
+specification allows, drawn from a seed name by the soak mode of
+``dv/model/gen_case.py`` (``dv/model/README.rst``, section 3.2). Decode and
+encode jobs take K from the LTE QPP table, 40, 6,144 and sizes whose window
+ends next to a sub-window edge, E from the smallest legal value to 5K, K0 at
+the start of every redundancy version, HARQ processes that combine onto one
+buffer across drains, good and bad tables, early stop, soft output, iteration
+limits, parameter errors and injected errors on every transfer. The rings
+hold 4 to 16 descriptors and the completion ring 4 to 32 records. Whenever a
+ring would overfill, the set-up waits for every record and then loads new
+descriptors into the used slots with ``LOAD``, so every ring wraps many
+times. Each run is checked like any other model case: every record, every
+checked byte, the AXI4 port checkers and, under ``+check_irq``, the
+interrupt causes at each poll.
+
+The soak runs of ``dv/tests/top_tests.txt`` are listed below. Their memory
+timing is written out in the list.
+
+=======================  =======  ===================================================
+Run                      Build    Stream and bus
+=======================  =======  ===================================================
+``soak_mix_a``           default  60 jobs, one failed record write, interrupt
+                                  reference, ready 60 %, latency 5 to 300
+``soak_mix_b``           default  36 jobs, a third at K = 6,144, long HARQ
+                                  processes, interleaved and stalled reads
+``soak_mix_c``           default  60 jobs up to K = 2,048 with many parameter and
+                                  DMA errors and one failed record write, ready 30 %
+                                  and gaps of 50 %
+``soak_mix_d``           default  60 jobs up to K = 1,024 on rings of four slots and a
+                                  completion ring of four records, in-order memory
+                                  of 200 cycles, COAL_COUNT 3 and COAL_TIMEOUT 60
+``soak_mix_reset``       default  ``soak_mix_a`` after a reset during the descriptor
+                                  reads of ``soak_abandon``, whose full completion
+                                  ring keeps the block busy
+``soak_mix_min``         minimal  50 jobs, encode jobs and most option jobs
+                                  UNSUPPORTED between the decodes
+``soak_enc_table_tail``  default  One table-mode encode job with a failed input read,
+                                  reduced from the seed ``soak_0006``
+=======================  =======  ===================================================
+
+``make soak`` runs many more seeds outside ``make test``, one at a time, and
+prints the name, job count, run time and verdict of each. It fails when any
+seed fails. Each seed also draws its memory latency, ready and gap shares,
+reordering or interleaving, stalls, poll interval, interrupt reference, and
+in about one seed of six a reset during the descriptor reads of a stream
+that is abandoned. The variables of the target are listed below.
+
+================  =========  ===================================================
+Variable          Default    Meaning
+================  =========  ===================================================
+``SOAK_SEEDS``    20         Number of seeds
+``SOAK_FIRST``    1          Number of the first seed, named ``soak_0001`` on
+``SOAK_BUILD``    default    ``default`` or ``minimal``
+``SOAK_PREFIX``   soak       Seed name prefix (environment)
+``SOAK_TIMEOUT``  3600       Time limit of one run in seconds (environment)
+================  =========  ===================================================
+
+Case directories and logs are kept in ``build/soak_<build>``, with the drawn
+jobs in ``definition.json``. A failure is reduced by deleting jobs from that
+file and running ``gen_case.py`` on it with the plusargs of the seed.
+
+SOAK_RESULTS
+
 2. Coverage measurement
 =======================
 

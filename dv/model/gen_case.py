@@ -784,7 +784,7 @@ def soak_stream(defn, seed):
         specs.append(spec)
 
     # An error range stays on its slot, so a failed descriptor read is only
-    # placed on the last job that a slot holds
+    # placed on the last job that a slot holds, to keep the later jobs useful
     last_in_slot = {}
     position = {"dec": 0, "enc": 0}
     for number, spec in enumerate(specs):
@@ -929,6 +929,11 @@ def generate(definition, outdir):
             else:
                 lo, hi = fault_range(info, fault)
                 kind = "ERR_WR" if fault["on"] in ("harq_wr", "out", "soft") else "ERR_RD"
+            # A failed read of a reloaded slot is injected with the reload,
+            # so the jobs that held the slot before read it cleanly
+            if fault["on"] == "desc" and info.get("refill"):
+                info.setdefault("late_errors", []).append((kind, lo, hi, resp))
+                continue
             errors.append((kind, lo, hi, resp))
             if kind == "ERR_RD":
                 case.mem.read_errors.append((lo, hi, resp))
@@ -941,6 +946,8 @@ def generate(definition, outdir):
         for info in infos:
             if not info.get("again"):
                 case.mem.write(info["slot"], np.frombuffer(job.pack_descriptor(info["fields"]), np.uint8))
+            for _, lo, hi, resp in info.get("late_errors", []):
+                case.mem.read_errors.append((lo, hi, resp))
             resp = case.mem.read_response(info["slot"], job.DESC_BYTES)
             if resp:
                 result = job.fetch_error(ring, info["index"], resp)
@@ -1080,6 +1087,8 @@ def write_setup(path, case, jobs, sizes, bases, cpl_log2, cpl_base, errors):
     for submitted, info in enumerate(jobs, start=1):
         if info.get("refill"):
             lines.append(f"LOAD desc_{info['number']}.hex")
+        for kind, lo, hi, resp in info.get("late_errors", []):
+            lines.append(f"{kind} {lo:012x} {hi:012x} {RESP_NAMES[resp]}")
         produced[info["ring"]] += 1
         if defn.get("doorbell", "each") == "each":
             doorbells()
