@@ -776,6 +776,14 @@ def soak_stream(defn, seed):
                                                   "resp": pick(["SLVERR", "DECERR"])})
             cpl_fault = 0.0
 
+        if chance(params.get("noise_share", 0.1)):
+            spec["noise"] = pick([["reserved"], ["unused"], ["reserved", "unused"]])
+        same_ring = [earlier for earlier in specs if earlier["ring"] == ring]
+        if same_ring and chance(params.get("out_share", 0.05)):
+            first = pick(same_ring)
+            first.setdefault("out_buffer", f"out{number}")
+            spec["out_buffer"] = first["out_buffer"]
+
         # A drain before the ring would hold more than it may
         if drain and specs and (queued[ring] == room[ring] or chance(params.get("drain_share", 0.05))):
             specs[-1]["wait_after"] = True
@@ -836,6 +844,8 @@ def soak_definition(name, build="default"):
             "notes": ["Soak stream drawn from the seed name."],
             "soak": {"jobs": int(rng.integers(30, 91)), "cpl_fault": 0.02,
                      "option_share": 1.0 if options else 0.2}}
+    if rng.random() < 0.3:
+        defn["doorbell"] = "once"
     abandoned = None
     if rng.random() < 1 / 6:
         abandoned = {"name": f"{name}_abandoned", "seed": f"{name}/abandoned", "build": defn["build"],
@@ -970,7 +980,10 @@ def generate(definition, outdir):
         if kinds and not info.get("again"):
             check_noise_layout()
             noisy, flipped = add_noise(case, info, job.pack_descriptor(info["fields"]), kinds)
-            case.preload.append((info["slot"], noisy))
+            if info.get("refill"):
+                info["noisy"] = noisy
+            else:
+                case.preload.append((info["slot"], noisy))
             noisy_bits += flipped
     if noisy_bits:
         defn.setdefault("notes", []).append(f"{noisy_bits} descriptor bits differ from the clean descriptors.")
@@ -978,7 +991,7 @@ def generate(definition, outdir):
     os.makedirs(outdir, exist_ok=True)
     for info in jobs:
         if info.get("refill"):
-            raw = np.frombuffer(job.pack_descriptor(info["fields"]), np.uint8)
+            raw = info.get("noisy", np.frombuffer(job.pack_descriptor(info["fields"]), np.uint8))
             write_hex(os.path.join(outdir, f"desc_{info['number']}.hex"), [(info["slot"], raw)])
     write_hex(os.path.join(outdir, "mem.hex"), merge(case.preload))
     write_expect(os.path.join(outdir, "expect.hex"), case)

@@ -673,7 +673,7 @@ def test_soak_streams():
     import gen_case
 
     seen = set()
-    for name in ("selftest_soak_a", "selftest_soak_b", "selftest_soak_c"):
+    for name in ("selftest_soak_a", "selftest_soak_c", "selftest_soak_d"):
         definition, _ = gen_case.soak_definition(name)
         definition["soak"]["k_max"] = 1024
         with tempfile.TemporaryDirectory() as outdir:
