@@ -41,7 +41,7 @@ for ((n = first; n < first + count; n++)); do
     +test="$name" +case="$dir" "${plus[@]}" >> "$log" 2>&1
   rc=$?
   took=$(($(date +%s) - start))
-  jobs=$(grep -c '^[0-9]' "$dir/info.txt")
+  jobs=$(awk '$1 ~ /^[0-9]+$/ && NF > 15' "$dir/info.txt" | wc -l)
   if [ $rc -eq 0 ] && grep -qx "PASS $name" "$log"; then
     echo "PASS $name ($jobs jobs, $took s)"
     pass=$((pass + 1))
