@@ -810,7 +810,7 @@ def soak_stream(defn, seed):
     return specs
 
 
-def soak_plusargs(name, abandoned=None):
+def soak_plusargs(name, abandoned=None, interleave=True):
     """Memory timing, polling and interrupt settings of a soak run, drawn from its name."""
     rng = np.random.default_rng(seed_of(f"{name}/soak/bus"))
     draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
@@ -822,7 +822,7 @@ def soak_plusargs(name, abandoned=None):
     args += [f"+axi_ready_pct={pick([100, 90, 70, 50, 30, 15])}", f"+axi_gap_pct={pick([0, 10, 30, 50])}"]
     if draw(0, 3) == 0:
         args.append("+axi_reorder=0")
-    elif draw(0, 2) == 0:
+    elif draw(0, 2) == 0 and interleave:
         args.append("+axi_interleave")
     if draw(0, 2) == 0:
         args += [f"+axi_stall_permille={pick([2, 10, 20])}", f"+axi_stall_max={pick([50, 300])}"]
@@ -1176,7 +1176,9 @@ def main():
         with open(os.path.join(args.outdir, "definition.json"), "w") as out:
             json.dump(listed, out, indent=1)
         with open(os.path.join(args.outdir, "plusargs.txt"), "w") as out:
-            out.write(" ".join(soak_plusargs(args.definition, reset_dir)) + "\n")
+            # The build without options overlaps too few reads to interleave
+            plusargs = soak_plusargs(args.definition, reset_dir, interleave=args.build == "default")
+            out.write(" ".join(plusargs) + "\n")
         return
     with open(args.definition) as src:
         definition = json.load(src)
