@@ -810,7 +810,7 @@ def soak_stream(defn, seed):
     return specs
 
 
-def soak_plusargs(name, abandoned=None, interleave=True):
+def soak_plusargs(name, abandoned=None, interleave=True, input_point=False):
     """Memory timing, polling and interrupt settings of a soak run, drawn from its name."""
     rng = np.random.default_rng(seed_of(f"{name}/soak/bus"))
     draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
@@ -829,9 +829,16 @@ def soak_plusargs(name, abandoned=None, interleave=True):
     if not abandoned and draw(0, 1) == 0:
         args.append("+irq_ref")
     if abandoned:
-        args += [f"+reset_case={abandoned}", "+reset_at=rd", "+reset_id=0",
-                 f"+reset_beat={draw(0, 3)}", f"+reset_nth={draw(1, 2)}",
-                 f"+reset_delay={pick([0, 30, 400, 2000])}"]
+        args.append(f"+reset_case={abandoned}")
+        point = pick(["desc", "desc", "record"] + (["input"] if input_point else []))
+        if point == "desc":
+            args += ["+reset_at=rd", "+reset_id=0", f"+reset_beat={draw(0, 3)}",
+                     f"+reset_nth={draw(1, 2)}"]
+        elif point == "record":
+            args += ["+reset_at=wr_bursts", "+reset_id=3", "+reset_nth=1"]
+        else:
+            args += ["+reset_at=rd_beats", "+reset_id=1", f"+reset_nth={draw(1, 2)}"]
+        args.append(f"+reset_delay={pick([0, 30, 400, 2000])}")
     return args
 
 
@@ -1165,9 +1172,14 @@ def main():
     if args.soak:
         definition, abandoned = soak_definition(args.definition, args.build)
         reset_dir = None
+        input_point = False
         if abandoned:
             reset_dir = os.path.join(args.outdir, "abandoned")
-            generate(abandoned, reset_dir)
+            _, dropped = generate(abandoned, reset_dir)
+
+            # A reset on input beats needs a first decode job that reads them
+            decodes = [info for info in dropped if info["ring"] == job.RING_DEC]
+            input_point = bool(decodes) and decodes[0]["result"].status == job.ST_OK
         case, jobs = generate(definition, args.outdir)
 
         # The job list as a plain definition, for cutting a failing seed down
@@ -1177,7 +1189,8 @@ def main():
             json.dump(listed, out, indent=1)
         with open(os.path.join(args.outdir, "plusargs.txt"), "w") as out:
             # The build without options overlaps too few reads to interleave
-            plusargs = soak_plusargs(args.definition, reset_dir, interleave=args.build == "default")
+            plusargs = soak_plusargs(args.definition, reset_dir, interleave=args.build == "default",
+                                     input_point=input_point)
             out.write(" ".join(plusargs) + "\n")
         return
     with open(args.definition) as src:
