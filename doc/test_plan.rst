@@ -634,8 +634,11 @@ Variable          Default    Meaning
 ================  =========  ===================================================
 
 Case directories and logs are kept in ``build/soak_<build>``, with the drawn
-jobs in ``definition.json``. A failure is reduced by deleting jobs from that
-file and running ``gen_case.py`` on it with the plusargs of the seed.
+jobs in ``definition.json``. ``dv/tb/reduce_soak.py SEED PATTERN`` reduces a
+failure. It deletes runs of jobs from that file, moves the drains of deleted
+jobs to the job before them, and keeps a deletion whenever the run log still
+matches the pattern. It leaves out the reset of the seed and writes the
+remaining jobs to ``reduced.json`` beside the seed.
 
 SOAK_RESULTS
 
