@@ -594,34 +594,40 @@ interrupt causes at each poll.
 The soak runs of ``dv/tests/top_tests.txt`` are listed below. Their memory
 timing is written out in the list.
 
-=======================  =======  ===================================================
-Run                      Build    Stream and bus
-=======================  =======  ===================================================
-``soak_mix_a``           default  60 jobs, one failed record write, interrupt
-                                  reference, ready 60 %, latency 5 to 300
-``soak_mix_b``           default  36 jobs, a third at K = 6,144, long HARQ
-                                  processes, interleaved and stalled reads
-``soak_mix_c``           default  60 jobs up to K = 2,048 with many parameter and
-                                  DMA errors and one failed record write, ready 30 %
-                                  and gaps of 50 %
-``soak_mix_d``           default  60 jobs up to K = 1,024 on rings of four slots and a
-                                  completion ring of four records, in-order memory
-                                  of 200 cycles, COAL_COUNT 3 and COAL_TIMEOUT 60
-``soak_mix_reset``       default  ``soak_mix_a`` after a reset during the descriptor
-                                  reads of ``soak_abandon``, whose full completion
-                                  ring keeps the block busy
-``soak_mix_min``         minimal  50 jobs, encode jobs and most option jobs
-                                  UNSUPPORTED between the decodes
-``soak_enc_table_tail``  default  One table-mode encode job with a failed input read,
-                                  reduced from the seed ``soak_0006``
-=======================  =======  ===================================================
+=========================  =======  ===================================================
+Run                        Build    Stream and bus
+=========================  =======  ===================================================
+``soak_mix_a``             default  150 jobs, one failed record write, interrupt
+                                    reference, ready 60 %, latency 5 to 300
+``soak_mix_b``             default  60 jobs, a third at K = 6,144, long HARQ
+                                    processes, interleaved and stalled reads
+``soak_mix_c``             default  120 jobs up to K = 2,048 with many parameter and
+                                    DMA errors and one failed record write, ready
+                                    30 % and gaps of 50 %
+``soak_mix_d``             default  120 jobs up to K = 1,024 on rings of four slots
+                                    and a completion ring of four records, in-order
+                                    memory of 200 cycles, COAL_COUNT 3 and
+                                    COAL_TIMEOUT 60
+``soak_mix_reset``         default  ``soak_mix_a`` after a reset during the
+                                    descriptor reads of ``soak_abandon``, whose full
+                                    completion ring keeps the block busy
+``soak_mix_min``           minimal  100 jobs, encode jobs and most option jobs
+                                    UNSUPPORTED between the decodes
+``soak_enc_table_tail``    default  One table-mode encode job with a failed input
+                                    read, reduced from an earlier draw of the seed
+                                    ``soak_0006``
+``soak_cpl_err_race_min``  minimal  Thirteen jobs left of the seed ``soak_0001`` of
+                                    the build without options, whose failed record
+                                    write is followed by a record write 10 cycles
+                                    later
+=========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
 prints the name, job count, run time and verdict of each. It fails when any
 seed fails. Each seed also draws its memory latency, ready and gap shares,
-reordering or interleaving, stalls, poll interval, interrupt reference, and
-in about one seed of six a reset during the descriptor reads of a stream
-that is abandoned. The variables of the target are listed below.
+reordering or interleaving, stalls, poll interval and interrupt reference.
+About one seed in six first submits another stream and resets the block in
+its first descriptor reads, its first record write or its first input beats. The variables of the target are listed below.
 
 ================  =========  ===================================================
 Variable          Default    Meaning
