@@ -763,7 +763,9 @@ def soak_stream(defn, seed):
             kinds = ["desc", "in", "out"]
             if "table" in spec:
                 kinds.append("table")
-            if ring == "dec" and spec.get("harq_mode") == 2:
+            # An error range on a shared HARQ buffer would meet every job of
+            # its process, and a failed input read beside it leaves DETAIL free
+            if ring == "dec" and spec.get("harq_mode") == 2 and "harq_buffer" not in spec:
                 kinds.append("harq_rd")
             if ring == "dec" and spec.get("harq_mode") and "harq_buffer" not in spec:
                 kinds.append("harq_wr")
@@ -778,8 +780,8 @@ def soak_stream(defn, seed):
 
         if chance(params.get("noise_share", 0.1)):
             spec["noise"] = pick([["reserved"], ["unused"], ["reserved", "unused"]])
-        same_ring = [earlier for earlier in specs if earlier["ring"] == ring]
-        if same_ring and chance(params.get("out_share", 0.05)):
+        same_ring = [earlier for earlier in specs if earlier["ring"] == ring and "faults" not in earlier]
+        if same_ring and chance(params.get("out_share", 0.05)) and "faults" not in spec:
             first = pick(same_ring)
             first.setdefault("out_buffer", f"out{number}")
             spec["out_buffer"] = first["out_buffer"]
