@@ -646,7 +646,34 @@ jobs to the job before them, and keeps a deletion whenever the run log still
 matches the pattern. It leaves out the reset of the seed and writes the
 remaining jobs to ``reduced.json`` beside the seed.
 
-SOAK_RESULTS
+The seeds run with ``make soak`` on the generator of this commit are listed
+below, one at a time beside the layouts. Each failure was reduced with
+``reduce_soak.py``, and the reduced case is in the list and in
+``dv/tests/known_fail.txt``.
+
+==========  ==================  =======  ======  ===================================
+Build       Seeds               Jobs     Passed  Failed
+==========  ==================  =======  ======  ===================================
+default     soak_0001 to 0154   9,231    153     ``soak_0138`` (``soak_cpl_err_order``)
+minimal     soak_0001 to 0040   2,419    39      ``soak_0001`` (``soak_cpl_err_race_min``)
+==========  ==================  =======  ======  ===================================
+
+Of the default jobs 6,642 completed OK, 818 with BAD_FIELD, 530 with
+BAD_TABLE, 1,121 with DMA_ERR and 120 with FETCH_ERR. 26 default seeds
+reset the block during an abandoned stream and 108 had a failed record
+write. About 120 earlier default seeds ran on earlier draws of the generator.
+They found ``soak_enc_table_tail`` and three seeds in which an injected error
+on a shared HARQ buffer met a failed input read of another job, where the
+specification leaves DETAIL free and the model names the input read. The
+generator no longer places errors on shared buffers.
+
+The three known failures are judged as follows. In ``soak_enc_table_tail``
+the design follows section 12 of the specification, and the end-of-run check
+of the testbench, which wants the bus idle 200 cycles after the last record,
+is stricter than the specification. In ``soak_cpl_err_race_min`` a record
+write starts 10 cycles after a failed record write, against section 6. In
+``soak_cpl_err_order`` a bound checker of the design fails before any port
+check, so the rule of the specification that is broken is not yet known.
 
 2. Coverage measurement
 =======================
