@@ -774,6 +774,108 @@ after the failed beat must not be read again while the ring is disabled
 A copy of ``fetch_err_disable`` that set ENABLE again before the count
 stopped on the two descriptor reads that followed.
 
+1.7 Soak runs
+-------------
+
+A soak run submits one long stream that mixes every kind of job the
+specification allows, drawn from a seed name by the soak mode of
+``dv/model/gen_case.py`` (``dv/model/README.rst``, section 3.2). Decode and
+encode jobs take K from the LTE QPP table, 40, 6,144 and sizes whose window
+ends next to a sub-window edge, E from the smallest legal value to 5K, K0 at
+the start of every redundancy version, HARQ processes that combine onto one
+buffer across drains, good and bad tables, early stop, soft output, iteration
+limits, parameter errors and injected errors on every transfer. The rings
+hold 4 to 16 descriptors and the completion ring 4 to 32 records. Whenever a
+ring would overfill, the set-up waits for every record and then loads new
+descriptors into the used slots with ``LOAD``, so every ring wraps many
+times. Each run is checked like any other model case: every record, every
+checked byte, the AXI4 port checkers and, under ``+check_irq``, the
+interrupt causes at each poll.
+
+The soak runs of ``dv/tests/top_tests.txt`` are listed below. Their memory
+timing is written out in the list.
+
+=========================  =======  ===================================================
+Run                        Build    Stream and bus
+=========================  =======  ===================================================
+``soak_mix_a``             default  150 jobs, one failed record write, interrupt
+                                    reference, ready 60 %, latency 5 to 300
+``soak_mix_b``             default  60 jobs, a third at K = 6,144, long HARQ
+                                    processes, interleaved and stalled reads
+``soak_mix_c``             default  120 jobs up to K = 2,048 with many parameter and
+                                    DMA errors and one failed record write, ready
+                                    30 % and gaps of 50 %
+``soak_mix_d``             default  120 jobs up to K = 1,024 on rings of four slots
+                                    and a completion ring of four records, in-order
+                                    memory of 200 cycles, COAL_COUNT 3 and
+                                    COAL_TIMEOUT 60
+``soak_mix_reset``         default  ``soak_mix_a`` after a reset during the
+                                    descriptor reads of ``soak_abandon``, whose full
+                                    completion ring keeps the block busy
+``soak_mix_min``           minimal  100 jobs, encode jobs and most option jobs
+                                    UNSUPPORTED between the decodes
+``soak_enc_table_tail``    default  One table-mode encode job with a failed input
+                                    read, reduced from an earlier draw of the seed
+                                    ``soak_0006``
+``soak_cpl_err_race_min``  minimal  Thirteen jobs left of the seed ``soak_0001`` of
+                                    the build without options, whose failed record
+                                    write is followed by a record write 10 cycles
+                                    later
+=========================  =======  ===================================================
+
+``make soak`` runs many more seeds outside ``make test``, one at a time, and
+prints the name, job count, run time and verdict of each. It fails when any
+seed fails. Each seed also draws its memory latency, ready and gap shares,
+reordering or interleaving, stalls, poll interval and interrupt reference.
+About one seed in six first submits another stream and resets the block in
+its first descriptor reads, its first record write or its first input beats. The variables of the target are listed below.
+
+================  =========  ===================================================
+Variable          Default    Meaning
+================  =========  ===================================================
+``SOAK_SEEDS``    20         Number of seeds
+``SOAK_FIRST``    1          Number of the first seed, named ``soak_0001`` on
+``SOAK_BUILD``    default    ``default`` or ``minimal``
+``SOAK_PREFIX``   soak       Seed name prefix (environment)
+``SOAK_TIMEOUT``  3600       Time limit of one run in seconds (environment)
+================  =========  ===================================================
+
+Case directories and logs are kept in ``build/soak_<build>``, with the drawn
+jobs in ``definition.json``. ``dv/tb/reduce_soak.py SEED PATTERN`` reduces a
+failure. It deletes runs of jobs from that file, moves the drains of deleted
+jobs to the job before them, and keeps a deletion whenever the run log still
+matches the pattern. It leaves out the reset of the seed and writes the
+remaining jobs to ``reduced.json`` beside the seed.
+
+The seeds run with ``make soak`` on the generator of this commit are listed
+below, one at a time beside the layouts. Each failure was reduced with
+``reduce_soak.py``, and the reduced case is in the list and in
+``dv/tests/known_fail.txt``.
+
+==========  ==================  =======  ======  ===================================
+Build       Seeds               Jobs     Passed  Failed
+==========  ==================  =======  ======  ===================================
+default     soak_0001 to 0154   9,231    153     ``soak_0138`` (``soak_cpl_err_order``)
+minimal     soak_0001 to 0040   2,419    39      ``soak_0001`` (``soak_cpl_err_race_min``)
+==========  ==================  =======  ======  ===================================
+
+Of the default jobs 6,642 completed OK, 818 with BAD_FIELD, 530 with
+BAD_TABLE, 1,121 with DMA_ERR and 120 with FETCH_ERR. 26 default seeds
+reset the block during an abandoned stream and 108 had a failed record
+write. About 120 earlier default seeds ran on earlier draws of the generator.
+They found ``soak_enc_table_tail`` and three seeds in which an injected error
+on a shared HARQ buffer met a failed input read of another job, where the
+specification leaves DETAIL free and the model names the input read. The
+generator no longer places errors on shared buffers.
+
+The three known failures are judged as follows. In ``soak_enc_table_tail``
+the design follows section 12 of the specification, and the end-of-run check
+of the testbench, which wants the bus idle 200 cycles after the last record,
+is stricter than the specification. In ``soak_cpl_err_race_min`` a record
+write starts 10 cycles after a failed record write, against section 6. In
+``soak_cpl_err_order`` a bound checker of the design fails before any port
+check, so the rule of the specification that is broken is not yet known.
+
 2. Coverage measurement
 =======================
 
