@@ -59,7 +59,7 @@ ENC_TESTS := \
 	fast504:111:+rate_min=16
 
 ENC_VFLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique -CFLAGS -O1 -j 0 \
+	--x-initial unique --x-assign unique -CFLAGS -O1 -j $(JOBS) \
 	--top-module ptd_enc_tb -Mdir $(ENC_BUILD)/obj
 
 ENC_SIM := $(ENC_BUILD)/obj/Vptd_enc_tb
