@@ -404,7 +404,7 @@ module ptd_tb_case
       ptd_tb_top.apply_reset(cycles);
       repeat (cycles) begin
         @(posedge clk);
-        if (ptd_tb_top.m_axi_rready || ptd_tb_top.m_axi_bready) ready_cycles++;
+        if (ptd_tb_top.m_axi_req.rready || ptd_tb_top.m_axi_req.bready) ready_cycles++;
       end
     join
     note($sformatf("AXI4 RREADY or BREADY high in %0d of %0d reset cycles", ready_cycles, cycles));

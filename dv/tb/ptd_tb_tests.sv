@@ -2279,51 +2279,52 @@ module ptd_tb_tests
       end
 
       // AXI4 manager
-      if (ptd_tb_top.m_axi_bvalid && ptd_tb_top.m_axi_bready) begin
-        if (write_open[ptd_tb_top.m_axi_bid].size() == 0) begin
+      if (ptd_tb_top.m_axi_rsp.bvalid && ptd_tb_top.m_axi_req.bready) begin
+        if (write_open[ptd_tb_top.m_axi_rsp.bid].size() == 0) begin
           fail("write response without a logged burst");
         end
-        entry = write_open[ptd_tb_top.m_axi_bid].pop_front();
+        entry = write_open[ptd_tb_top.m_axi_rsp.bid].pop_front();
         write_log[entry].answered = cycle;
-        write_log[entry].resp = ptd_tb_top.m_axi_bresp;
-        write_answers[ptd_tb_top.m_axi_bid].push_back(entry);
+        write_log[entry].resp = ptd_tb_top.m_axi_rsp.bresp;
+        write_answers[ptd_tb_top.m_axi_rsp.bid].push_back(entry);
       end
 
-      if (ptd_tb_top.m_axi_awvalid && !aw_waiting) aw_since = cycle;
-      aw_waiting = ptd_tb_top.m_axi_awvalid && !ptd_tb_top.m_axi_awready;
-      if (ptd_tb_top.m_axi_awvalid && ptd_tb_top.m_axi_awready) begin
-        write_open[ptd_tb_top.m_axi_awid].push_back(write_log.size());
-        write_log.push_back('{ptd_tb_top.m_axi_awid, 64'(ptd_tb_top.m_axi_awaddr),
-                            9'(ptd_tb_top.m_axi_awlen) + 9'd1, aw_since, 64'd0, RESP_OKAY});
+      if (ptd_tb_top.m_axi_req.awvalid && !aw_waiting) aw_since = cycle;
+      aw_waiting = ptd_tb_top.m_axi_req.awvalid && !ptd_tb_top.m_axi_rsp.awready;
+      if (ptd_tb_top.m_axi_req.awvalid && ptd_tb_top.m_axi_rsp.awready) begin
+        write_open[ptd_tb_top.m_axi_req.awid].push_back(write_log.size());
+        write_log.push_back('{ptd_tb_top.m_axi_req.awid, 64'(ptd_tb_top.m_axi_req.awaddr),
+                            9'(ptd_tb_top.m_axi_req.awlen) + 9'd1, aw_since, 64'd0, RESP_OKAY});
       end
 
-      if (ptd_tb_top.m_axi_arvalid && !ar_waiting) ar_since = cycle;
-      ar_waiting = ptd_tb_top.m_axi_arvalid && !ptd_tb_top.m_axi_arready;
-      if (ptd_tb_top.m_axi_arvalid && ptd_tb_top.m_axi_arready) begin
-        read_log.push_back('{ptd_tb_top.m_axi_arid, 64'(ptd_tb_top.m_axi_araddr),
-                           9'(ptd_tb_top.m_axi_arlen) + 9'd1, ar_since});
+      if (ptd_tb_top.m_axi_req.arvalid && !ar_waiting) ar_since = cycle;
+      ar_waiting = ptd_tb_top.m_axi_req.arvalid && !ptd_tb_top.m_axi_rsp.arready;
+      if (ptd_tb_top.m_axi_req.arvalid && ptd_tb_top.m_axi_rsp.arready) begin
+        read_log.push_back('{ptd_tb_top.m_axi_req.arid, 64'(ptd_tb_top.m_axi_req.araddr),
+                           9'(ptd_tb_top.m_axi_req.arlen) + 9'd1, ar_since});
       end
 
       // AXI4-Lite subordinate
-      if (ptd_tb_top.s_axil_rvalid && ptd_tb_top.s_axil_rready && reg_reads_open.size() != 0) begin
+      if (ptd_tb_top.s_axil_rsp.rvalid && ptd_tb_top.s_axil_req.rready
+          && reg_reads_open.size() != 0) begin
         entry = reg_reads_open.pop_front();
-        reg_read_log[entry].data = ptd_tb_top.s_axil_rdata;
+        reg_read_log[entry].data = ptd_tb_top.s_axil_rsp.rdata;
         reg_read_log[entry].answered = cycle;
       end
-      if (ptd_tb_top.s_axil_arvalid && ptd_tb_top.s_axil_arready) begin
+      if (ptd_tb_top.s_axil_req.arvalid && ptd_tb_top.s_axil_rsp.arready) begin
         reg_reads_open.push_back(reg_read_log.size());
-        reg_read_log.push_back('{ptd_tb_top.s_axil_araddr, 32'h0, cycle, 64'd0});
+        reg_read_log.push_back('{ptd_tb_top.s_axil_req.araddr, 32'h0, cycle, 64'd0});
       end
 
-      if (ptd_tb_top.s_axil_awvalid && ptd_tb_top.s_axil_awready) begin
+      if (ptd_tb_top.s_axil_req.awvalid && ptd_tb_top.s_axil_rsp.awready) begin
         reg_aw_open = 1'b1;
         reg_aw_at   = cycle;
-        reg_offset  = ptd_tb_top.s_axil_awaddr;
+        reg_offset  = ptd_tb_top.s_axil_req.awaddr;
       end
-      if (ptd_tb_top.s_axil_wvalid && ptd_tb_top.s_axil_wready) begin
+      if (ptd_tb_top.s_axil_req.wvalid && ptd_tb_top.s_axil_rsp.wready) begin
         reg_w_open = 1'b1;
         reg_w_at   = cycle;
-        reg_data   = ptd_tb_top.s_axil_wdata;
+        reg_data   = ptd_tb_top.s_axil_req.wdata;
       end
       if (reg_aw_open && reg_w_open) begin
         reg_writes_open.push_back(reg_write_log.size());
@@ -2332,11 +2333,11 @@ module ptd_tb_tests
         reg_aw_open = 1'b0;
         reg_w_open  = 1'b0;
       end
-      if (ptd_tb_top.s_axil_bvalid && !reg_b_open && reg_writes_open.size() != 0) begin
+      if (ptd_tb_top.s_axil_rsp.bvalid && !reg_b_open && reg_writes_open.size() != 0) begin
         entry = reg_writes_open.pop_front();
         reg_write_log[entry].answered = cycle;
       end
-      reg_b_open = ptd_tb_top.s_axil_bvalid && !ptd_tb_top.s_axil_bready;
+      reg_b_open = ptd_tb_top.s_axil_rsp.bvalid && !ptd_tb_top.s_axil_req.bready;
     end
   end
 

@@ -4,6 +4,7 @@
 
 module ptd_tb_top
   import ptd_tb_pkg::*;
+  import ptd_top_bus_pkg::*;
 #(
     parameter bit ENCODER_EN  = 1'b1,
     parameter bit HARQ_EN     = 1'b1,
@@ -14,137 +15,35 @@ module ptd_tb_top
   localparam int unsigned ID_W = 4;
   localparam int unsigned ADDR_W = 48;
   localparam int unsigned DATA_W = 256;
-  localparam int unsigned STRB_W = DATA_W / 8;
 
   localparam int unsigned RESET_CYCLES = 16;
   localparam longint unsigned WATCHDOG_DEFAULT = 64'd50_000_000;
 
-  logic              clk;
-  logic              rst_n;
+  logic      clk;
+  logic      rst_n;
 
-  // ===========================================================================
-  // Bus wires
-  // ===========================================================================
-  logic              s_axil_awvalid;
-  logic              s_axil_awready;
-  logic [      11:0] s_axil_awaddr;
-  logic [       2:0] s_axil_awprot;
-  logic              s_axil_wvalid;
-  logic              s_axil_wready;
-  logic [      31:0] s_axil_wdata;
-  logic [       3:0] s_axil_wstrb;
-  logic              s_axil_bvalid;
-  logic              s_axil_bready;
-  logic [       1:0] s_axil_bresp;
-  logic              s_axil_arvalid;
-  logic              s_axil_arready;
-  logic [      11:0] s_axil_araddr;
-  logic [       2:0] s_axil_arprot;
-  logic              s_axil_rvalid;
-  logic              s_axil_rready;
-  logic [      31:0] s_axil_rdata;
-  logic [       1:0] s_axil_rresp;
-
-  logic              m_axi_awvalid;
-  logic              m_axi_awready;
-  logic [  ID_W-1:0] m_axi_awid;
-  logic [ADDR_W-1:0] m_axi_awaddr;
-  logic [       7:0] m_axi_awlen;
-  logic [       2:0] m_axi_awsize;
-  logic [       1:0] m_axi_awburst;
-  logic [       3:0] m_axi_awcache;
-  logic [       2:0] m_axi_awprot;
-  logic              m_axi_wvalid;
-  logic              m_axi_wready;
-  logic [DATA_W-1:0] m_axi_wdata;
-  logic [STRB_W-1:0] m_axi_wstrb;
-  logic              m_axi_wlast;
-  logic              m_axi_bvalid;
-  logic              m_axi_bready;
-  logic [  ID_W-1:0] m_axi_bid;
-  logic [       1:0] m_axi_bresp;
-  logic              m_axi_arvalid;
-  logic              m_axi_arready;
-  logic [  ID_W-1:0] m_axi_arid;
-  logic [ADDR_W-1:0] m_axi_araddr;
-  logic [       7:0] m_axi_arlen;
-  logic [       2:0] m_axi_arsize;
-  logic [       1:0] m_axi_arburst;
-  logic [       3:0] m_axi_arcache;
-  logic [       2:0] m_axi_arprot;
-  logic              m_axi_rvalid;
-  logic              m_axi_rready;
-  logic [  ID_W-1:0] m_axi_rid;
-  logic [DATA_W-1:0] m_axi_rdata;
-  logic [       1:0] m_axi_rresp;
-  logic              m_axi_rlast;
-
-  logic              irq;
+  axil_req_t s_axil_req;
+  axil_rsp_t s_axil_rsp;
+  axi_req_t  m_axi_req;
+  axi_rsp_t  m_axi_rsp;
+  logic      irq;
 
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  ptd_top #(
+  ptd_top_shell #(
       .ENCODER_EN (ENCODER_EN),
       .HARQ_EN    (HARQ_EN),
       .TABLE_EN   (TABLE_EN),
       .SOFT_OUT_EN(SOFT_OUT_EN)
-  ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .irq           (irq)
+  ) u_shell (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_axil_req(s_axil_req),
+      .s_axil_rsp(s_axil_rsp),
+      .m_axi_req (m_axi_req),
+      .m_axi_rsp (m_axi_rsp),
+      .irq       (irq)
   );
 
   // ===========================================================================
@@ -157,39 +56,39 @@ module ptd_tb_top
   ) u_mem (
       .clk    (clk),
       .rst_n  (rst_n),
-      .awvalid(m_axi_awvalid),
-      .awready(m_axi_awready),
-      .awid   (m_axi_awid),
-      .awaddr (m_axi_awaddr),
-      .awlen  (m_axi_awlen),
-      .awsize (m_axi_awsize),
-      .awburst(m_axi_awburst),
-      .awcache(m_axi_awcache),
-      .awprot (m_axi_awprot),
-      .wvalid (m_axi_wvalid),
-      .wready (m_axi_wready),
-      .wdata  (m_axi_wdata),
-      .wstrb  (m_axi_wstrb),
-      .wlast  (m_axi_wlast),
-      .bvalid (m_axi_bvalid),
-      .bready (m_axi_bready),
-      .bid    (m_axi_bid),
-      .bresp  (m_axi_bresp),
-      .arvalid(m_axi_arvalid),
-      .arready(m_axi_arready),
-      .arid   (m_axi_arid),
-      .araddr (m_axi_araddr),
-      .arlen  (m_axi_arlen),
-      .arsize (m_axi_arsize),
-      .arburst(m_axi_arburst),
-      .arcache(m_axi_arcache),
-      .arprot (m_axi_arprot),
-      .rvalid (m_axi_rvalid),
-      .rready (m_axi_rready),
-      .rid    (m_axi_rid),
-      .rdata  (m_axi_rdata),
-      .rresp  (m_axi_rresp),
-      .rlast  (m_axi_rlast)
+      .awvalid(m_axi_req.awvalid),
+      .awready(m_axi_rsp.awready),
+      .awid   (m_axi_req.awid),
+      .awaddr (m_axi_req.awaddr),
+      .awlen  (m_axi_req.awlen),
+      .awsize (m_axi_req.awsize),
+      .awburst(m_axi_req.awburst),
+      .awcache(m_axi_req.awcache),
+      .awprot (m_axi_req.awprot),
+      .wvalid (m_axi_req.wvalid),
+      .wready (m_axi_rsp.wready),
+      .wdata  (m_axi_req.wdata),
+      .wstrb  (m_axi_req.wstrb),
+      .wlast  (m_axi_req.wlast),
+      .bvalid (m_axi_rsp.bvalid),
+      .bready (m_axi_req.bready),
+      .bid    (m_axi_rsp.bid),
+      .bresp  (m_axi_rsp.bresp),
+      .arvalid(m_axi_req.arvalid),
+      .arready(m_axi_rsp.arready),
+      .arid   (m_axi_req.arid),
+      .araddr (m_axi_req.araddr),
+      .arlen  (m_axi_req.arlen),
+      .arsize (m_axi_req.arsize),
+      .arburst(m_axi_req.arburst),
+      .arcache(m_axi_req.arcache),
+      .arprot (m_axi_req.arprot),
+      .rvalid (m_axi_rsp.rvalid),
+      .rready (m_axi_req.rready),
+      .rid    (m_axi_rsp.rid),
+      .rdata  (m_axi_rsp.rdata),
+      .rresp  (m_axi_rsp.rresp),
+      .rlast  (m_axi_rsp.rlast)
   );
 
   ptd_axi_mgr_chk #(
@@ -203,29 +102,29 @@ module ptd_tb_top
   ) u_axi_chk (
       .clk    (clk),
       .rst_n  (rst_n),
-      .awvalid(m_axi_awvalid),
-      .awready(m_axi_awready),
-      .awid   (m_axi_awid),
-      .awaddr (m_axi_awaddr),
-      .awlen  (m_axi_awlen),
-      .wvalid (m_axi_wvalid),
-      .wready (m_axi_wready),
-      .wstrb  (m_axi_wstrb),
-      .bvalid (m_axi_bvalid),
-      .bready (m_axi_bready),
-      .bid    (m_axi_bid),
-      .bresp  (m_axi_bresp),
-      .arvalid(m_axi_arvalid),
-      .arready(m_axi_arready),
-      .arid   (m_axi_arid),
-      .araddr (m_axi_araddr),
-      .arlen  (m_axi_arlen),
-      .rvalid (m_axi_rvalid),
-      .rready (m_axi_rready),
-      .rid    (m_axi_rid),
-      .rdata  (m_axi_rdata),
-      .rresp  (m_axi_rresp),
-      .rlast  (m_axi_rlast)
+      .awvalid(m_axi_req.awvalid),
+      .awready(m_axi_rsp.awready),
+      .awid   (m_axi_req.awid),
+      .awaddr (m_axi_req.awaddr),
+      .awlen  (m_axi_req.awlen),
+      .wvalid (m_axi_req.wvalid),
+      .wready (m_axi_rsp.wready),
+      .wstrb  (m_axi_req.wstrb),
+      .bvalid (m_axi_rsp.bvalid),
+      .bready (m_axi_req.bready),
+      .bid    (m_axi_rsp.bid),
+      .bresp  (m_axi_rsp.bresp),
+      .arvalid(m_axi_req.arvalid),
+      .arready(m_axi_rsp.arready),
+      .arid   (m_axi_req.arid),
+      .araddr (m_axi_req.araddr),
+      .arlen  (m_axi_req.arlen),
+      .rvalid (m_axi_rsp.rvalid),
+      .rready (m_axi_req.rready),
+      .rid    (m_axi_rsp.rid),
+      .rdata  (m_axi_rsp.rdata),
+      .rresp  (m_axi_rsp.rresp),
+      .rlast  (m_axi_rsp.rlast)
   );
 
   ptd_axi_mem_chk #(
@@ -235,52 +134,52 @@ module ptd_tb_top
   ) u_mem_chk (
       .clk    (clk),
       .rst_n  (rst_n),
-      .awvalid(m_axi_awvalid),
-      .awready(m_axi_awready),
-      .awid   (m_axi_awid),
-      .awaddr (m_axi_awaddr),
-      .awlen  (m_axi_awlen),
-      .wvalid (m_axi_wvalid),
-      .wready (m_axi_wready),
-      .bvalid (m_axi_bvalid),
-      .bready (m_axi_bready),
-      .bid    (m_axi_bid),
-      .bresp  (m_axi_bresp),
-      .arvalid(m_axi_arvalid),
-      .arready(m_axi_arready),
-      .arid   (m_axi_arid),
-      .araddr (m_axi_araddr),
-      .arlen  (m_axi_arlen),
-      .rvalid (m_axi_rvalid),
-      .rready (m_axi_rready),
-      .rid    (m_axi_rid),
-      .rdata  (m_axi_rdata),
-      .rresp  (m_axi_rresp),
-      .rlast  (m_axi_rlast)
+      .awvalid(m_axi_req.awvalid),
+      .awready(m_axi_rsp.awready),
+      .awid   (m_axi_req.awid),
+      .awaddr (m_axi_req.awaddr),
+      .awlen  (m_axi_req.awlen),
+      .wvalid (m_axi_req.wvalid),
+      .wready (m_axi_rsp.wready),
+      .bvalid (m_axi_rsp.bvalid),
+      .bready (m_axi_req.bready),
+      .bid    (m_axi_rsp.bid),
+      .bresp  (m_axi_rsp.bresp),
+      .arvalid(m_axi_req.arvalid),
+      .arready(m_axi_rsp.arready),
+      .arid   (m_axi_req.arid),
+      .araddr (m_axi_req.araddr),
+      .arlen  (m_axi_req.arlen),
+      .rvalid (m_axi_rsp.rvalid),
+      .rready (m_axi_req.rready),
+      .rid    (m_axi_rsp.rid),
+      .rdata  (m_axi_rsp.rdata),
+      .rresp  (m_axi_rsp.rresp),
+      .rlast  (m_axi_rsp.rlast)
   );
 
   ptd_axil_master u_axil (
       .clk    (clk),
       .rst_n  (rst_n),
-      .awvalid(s_axil_awvalid),
-      .awready(s_axil_awready),
-      .awaddr (s_axil_awaddr),
-      .awprot (s_axil_awprot),
-      .wvalid (s_axil_wvalid),
-      .wready (s_axil_wready),
-      .wdata  (s_axil_wdata),
-      .wstrb  (s_axil_wstrb),
-      .bvalid (s_axil_bvalid),
-      .bready (s_axil_bready),
-      .bresp  (s_axil_bresp),
-      .arvalid(s_axil_arvalid),
-      .arready(s_axil_arready),
-      .araddr (s_axil_araddr),
-      .arprot (s_axil_arprot),
-      .rvalid (s_axil_rvalid),
-      .rready (s_axil_rready),
-      .rdata  (s_axil_rdata),
-      .rresp  (s_axil_rresp)
+      .awvalid(s_axil_req.awvalid),
+      .awready(s_axil_rsp.awready),
+      .awaddr (s_axil_req.awaddr),
+      .awprot (s_axil_req.awprot),
+      .wvalid (s_axil_req.wvalid),
+      .wready (s_axil_rsp.wready),
+      .wdata  (s_axil_req.wdata),
+      .wstrb  (s_axil_req.wstrb),
+      .bvalid (s_axil_rsp.bvalid),
+      .bready (s_axil_req.bready),
+      .bresp  (s_axil_rsp.bresp),
+      .arvalid(s_axil_req.arvalid),
+      .arready(s_axil_rsp.arready),
+      .araddr (s_axil_req.araddr),
+      .arprot (s_axil_req.arprot),
+      .rvalid (s_axil_rsp.rvalid),
+      .rready (s_axil_req.rready),
+      .rdata  (s_axil_rsp.rdata),
+      .rresp  (s_axil_rsp.rresp)
   );
 
   ptd_irq_monitor u_irq (
@@ -295,37 +194,37 @@ module ptd_tb_top
   ) u_irq_check (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rresp   (m_axi_rresp),
+      .s_axil_awvalid(s_axil_req.awvalid),
+      .s_axil_awready(s_axil_rsp.awready),
+      .s_axil_awaddr (s_axil_req.awaddr),
+      .s_axil_wvalid (s_axil_req.wvalid),
+      .s_axil_wready (s_axil_rsp.wready),
+      .s_axil_wdata  (s_axil_req.wdata),
+      .s_axil_wstrb  (s_axil_req.wstrb),
+      .s_axil_bvalid (s_axil_rsp.bvalid),
+      .s_axil_arvalid(s_axil_req.arvalid),
+      .s_axil_arready(s_axil_rsp.arready),
+      .s_axil_araddr (s_axil_req.araddr),
+      .s_axil_rvalid (s_axil_rsp.rvalid),
+      .s_axil_rready (s_axil_req.rready),
+      .s_axil_rdata  (s_axil_rsp.rdata),
+      .m_axi_awvalid (m_axi_req.awvalid),
+      .m_axi_awready (m_axi_rsp.awready),
+      .m_axi_awid    (m_axi_req.awid),
+      .m_axi_awaddr  (m_axi_req.awaddr),
+      .m_axi_awlen   (m_axi_req.awlen),
+      .m_axi_bvalid  (m_axi_rsp.bvalid),
+      .m_axi_bready  (m_axi_req.bready),
+      .m_axi_bid     (m_axi_rsp.bid),
+      .m_axi_bresp   (m_axi_rsp.bresp),
+      .m_axi_arvalid (m_axi_req.arvalid),
+      .m_axi_arready (m_axi_rsp.arready),
+      .m_axi_arid    (m_axi_req.arid),
+      .m_axi_arlen   (m_axi_req.arlen),
+      .m_axi_rvalid  (m_axi_rsp.rvalid),
+      .m_axi_rready  (m_axi_req.rready),
+      .m_axi_rid     (m_axi_rsp.rid),
+      .m_axi_rresp   (m_axi_rsp.rresp),
       .irq           (irq)
   );
 
@@ -385,21 +284,22 @@ module ptd_tb_top
     forever begin
       @(posedge clk);
       if (!rst_n) begin
-        if (s_axil_awready || s_axil_wready || s_axil_arready) fail("AXI4-Lite ready in reset");
-        if (s_axil_bvalid || s_axil_rvalid) fail("AXI4-Lite valid in reset");
-        if (m_axi_awvalid || m_axi_wvalid || m_axi_arvalid) fail("AXI4 valid in reset");
+        if (s_axil_rsp.awready || s_axil_rsp.wready || s_axil_rsp.arready)
+          fail("AXI4-Lite ready in reset");
+        if (s_axil_rsp.bvalid || s_axil_rsp.rvalid) fail("AXI4-Lite valid in reset");
+        if (m_axi_req.awvalid || m_axi_req.wvalid || m_axi_req.arvalid) fail("AXI4 valid in reset");
       end else if ($isunknown(
               {
-                s_axil_awready,
-                s_axil_wready,
-                s_axil_arready,
-                s_axil_bvalid,
-                s_axil_rvalid,
-                m_axi_awvalid,
-                m_axi_wvalid,
-                m_axi_arvalid,
-                m_axi_bready,
-                m_axi_rready
+                s_axil_rsp.awready,
+                s_axil_rsp.wready,
+                s_axil_rsp.arready,
+                s_axil_rsp.bvalid,
+                s_axil_rsp.rvalid,
+                m_axi_req.awvalid,
+                m_axi_req.wvalid,
+                m_axi_req.arvalid,
+                m_axi_req.bready,
+                m_axi_req.rready
               }
           )) begin
         fail("handshake output unknown");

@@ -7,6 +7,8 @@ TB_LIST   := dv/tests/top_tests.txt
 BUILD_CFG ?= default
 
 TB_SOURCES := $(TB_DIR)/ptd_tb_pkg.sv \
+              $(TB_DIR)/ptd_top_bus_pkg.sv \
+              $(TB_DIR)/ptd_top_shell.sv \
               $(TB_DIR)/ptd_axi_mem_bfm.sv \
               $(TB_DIR)/ptd_axi_mgr_chk.sv \
               $(TB_DIR)/ptd_axi_mem_chk.sv \
