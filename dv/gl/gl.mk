@@ -83,10 +83,15 @@ test-gl-top: test-gl-cells test-gl-inline $(GL_BUILD)/tb_gl/Vptd_tb_top $(GL_BUI
 
 # Icarus starts every register at X. Compiling the full netlist with the
 # vendor models takes about 14 GB for 4 minutes, the run about 5 GB.
+# PTD_NETLIST drops the build options from the shell, because Icarus stops
+# on a parameter that the netlist does not have.
+GL_RESET_SOURCES := rtl/ptd_pkg.sv $(TB_DIR)/ptd_top_bus_pkg.sv $(TB_DIR)/ptd_top_shell.sv \
+                    $(GL_DIR)/ptd_gl_reset_tb.sv
+
 test-gl-reset: gl-inputs
 	mkdir -p $(GL_BUILD)
-	$(IVERILOG) -g2012 -o $(GL_BUILD)/reset.vvp -s ptd_gl_reset_tb $(GL_NETLIST) $(GL_CELLS) \
-	  syn/models/*.v $(GL_DIR)/ptd_gl_reset_tb.sv > $(GL_BUILD)/reset_build.log 2>&1 \
+	$(IVERILOG) -g2012 -DPTD_NETLIST -o $(GL_BUILD)/reset.vvp -s ptd_gl_reset_tb $(GL_NETLIST) \
+	  $(GL_CELLS) syn/models/*.v $(GL_RESET_SOURCES) > $(GL_BUILD)/reset_build.log 2>&1 \
 	  || (tail -n 20 $(GL_BUILD)/reset_build.log; false)
 	$(VVP) $(GL_BUILD)/reset.vvp | tee $(GL_BUILD)/reset.log
 	grep -q '^PASS gl_reset' $(GL_BUILD)/reset.log

@@ -3,132 +3,27 @@
 // =============================================================================
 
 module ptd_gl_reset_tb;
+  import ptd_top_bus_pkg::*;
 
-  localparam int unsigned ID_W = 4;
-  localparam int unsigned ADDR_W = 48;
-  localparam int unsigned DATA_W = 256;
-  localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned CHECK_CYCLES = 64;
 
-  logic              clk;
-  logic              rst_n;
+  logic      clk;
+  logic      rst_n;
+  axil_req_t s_axil_req;
+  axil_rsp_t s_axil_rsp;
+  axi_req_t  m_axi_req;
+  axi_rsp_t  m_axi_rsp;
+  wire       irq;
 
-  // ===========================================================================
-  // Ports
-  // ===========================================================================
-  logic              s_axil_awvalid;
-  wire               s_axil_awready;
-  logic [      11:0] s_axil_awaddr;
-  logic [       2:0] s_axil_awprot;
-  logic              s_axil_wvalid;
-  wire               s_axil_wready;
-  logic [      31:0] s_axil_wdata;
-  logic [       3:0] s_axil_wstrb;
-  wire               s_axil_bvalid;
-  logic              s_axil_bready;
-  wire  [       1:0] s_axil_bresp;
-  logic              s_axil_arvalid;
-  wire               s_axil_arready;
-  logic [      11:0] s_axil_araddr;
-  logic [       2:0] s_axil_arprot;
-  wire               s_axil_rvalid;
-  logic              s_axil_rready;
-  wire  [      31:0] s_axil_rdata;
-  wire  [       1:0] s_axil_rresp;
-
-  wire               m_axi_awvalid;
-  logic              m_axi_awready;
-  wire  [  ID_W-1:0] m_axi_awid;
-  wire  [ADDR_W-1:0] m_axi_awaddr;
-  wire  [       7:0] m_axi_awlen;
-  wire  [       2:0] m_axi_awsize;
-  wire  [       1:0] m_axi_awburst;
-  wire  [       3:0] m_axi_awcache;
-  wire  [       2:0] m_axi_awprot;
-  wire               m_axi_wvalid;
-  logic              m_axi_wready;
-  wire  [DATA_W-1:0] m_axi_wdata;
-  wire  [STRB_W-1:0] m_axi_wstrb;
-  wire               m_axi_wlast;
-  logic              m_axi_bvalid;
-  wire               m_axi_bready;
-  logic [  ID_W-1:0] m_axi_bid;
-  logic [       1:0] m_axi_bresp;
-  wire               m_axi_arvalid;
-  logic              m_axi_arready;
-  wire  [  ID_W-1:0] m_axi_arid;
-  wire  [ADDR_W-1:0] m_axi_araddr;
-  wire  [       7:0] m_axi_arlen;
-  wire  [       2:0] m_axi_arsize;
-  wire  [       1:0] m_axi_arburst;
-  wire  [       3:0] m_axi_arcache;
-  wire  [       2:0] m_axi_arprot;
-  logic              m_axi_rvalid;
-  wire               m_axi_rready;
-  logic [  ID_W-1:0] m_axi_rid;
-  logic [DATA_W-1:0] m_axi_rdata;
-  logic [       1:0] m_axi_rresp;
-  logic              m_axi_rlast;
-
-  wire               irq;
-
-  ptd_top u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .irq           (irq)
+  ptd_top_shell u_shell (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_axil_req(s_axil_req),
+      .s_axil_rsp(s_axil_rsp),
+      .m_axi_req (m_axi_req),
+      .m_axi_rsp (m_axi_rsp),
+      .irq       (irq)
   );
 
   // ===========================================================================
@@ -137,16 +32,16 @@ module ptd_gl_reset_tb;
   wire [10:0] control;
 
   assign control = {
-    s_axil_awready,
-    s_axil_wready,
-    s_axil_bvalid,
-    s_axil_arready,
-    s_axil_rvalid,
-    m_axi_awvalid,
-    m_axi_wvalid,
-    m_axi_bready,
-    m_axi_arvalid,
-    m_axi_rready,
+    s_axil_rsp.awready,
+    s_axil_rsp.wready,
+    s_axil_rsp.bvalid,
+    s_axil_rsp.arready,
+    s_axil_rsp.rvalid,
+    m_axi_req.awvalid,
+    m_axi_req.wvalid,
+    m_axi_req.bready,
+    m_axi_req.arvalid,
+    m_axi_req.rready,
     irq
   };
 
@@ -190,29 +85,14 @@ module ptd_gl_reset_tb;
   // Every request input is idle and every response input ready, so a known
   // output can only come from the reset of the state behind it
   initial begin
-    rst_n          = 1'b0;
-    s_axil_awvalid = 1'b0;
-    s_axil_awaddr  = '0;
-    s_axil_awprot  = '0;
-    s_axil_wvalid  = 1'b0;
-    s_axil_wdata   = '0;
-    s_axil_wstrb   = '0;
-    s_axil_bready  = 1'b1;
-    s_axil_arvalid = 1'b0;
-    s_axil_araddr  = '0;
-    s_axil_arprot  = '0;
-    s_axil_rready  = 1'b1;
-    m_axi_awready  = 1'b1;
-    m_axi_wready   = 1'b1;
-    m_axi_bvalid   = 1'b0;
-    m_axi_bid      = '0;
-    m_axi_bresp    = '0;
-    m_axi_arready  = 1'b1;
-    m_axi_rvalid   = 1'b0;
-    m_axi_rid      = '0;
-    m_axi_rdata    = '0;
-    m_axi_rresp    = '0;
-    m_axi_rlast    = 1'b0;
+    rst_n             = 1'b0;
+    s_axil_req        = '0;
+    s_axil_req.bready = 1'b1;
+    s_axil_req.rready = 1'b1;
+    m_axi_rsp         = '0;
+    m_axi_rsp.awready = 1'b1;
+    m_axi_rsp.wready  = 1'b1;
+    m_axi_rsp.arready = 1'b1;
 
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk) check_known("at the end of reset");
