@@ -85,8 +85,7 @@ test-gl-top: test-gl-cells test-gl-inline $(GL_BUILD)/tb_gl/Vptd_tb_top $(GL_BUI
 # vendor models takes about 14 GB for 4 minutes, the run about 5 GB.
 # PTD_NETLIST drops the build options from the shell, because Icarus stops
 # on a parameter that the netlist does not have.
-GL_RESET_SOURCES := rtl/ptd_pkg.sv $(TB_DIR)/ptd_top_bus_pkg.sv $(TB_DIR)/ptd_top_shell.sv \
-                    $(GL_DIR)/ptd_gl_reset_tb.sv
+GL_RESET_SOURCES := $(TB_DIR)/ptd_top_bus_pkg.sv $(TB_DIR)/ptd_top_shell.sv $(GL_DIR)/ptd_gl_reset_tb.sv
 
 test-gl-reset: gl-inputs
 	mkdir -p $(GL_BUILD)

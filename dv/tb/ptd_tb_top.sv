@@ -12,10 +12,6 @@ module ptd_tb_top
     parameter bit SOFT_OUT_EN = 1'b1
 );
 
-  localparam int unsigned ID_W = 4;
-  localparam int unsigned ADDR_W = 48;
-  localparam int unsigned DATA_W = 256;
-
   localparam int unsigned RESET_CYCLES = 16;
   localparam longint unsigned WATCHDOG_DEFAULT = 64'd50_000_000;
 
@@ -50,9 +46,9 @@ module ptd_tb_top
   // Bus-functional models
   // ===========================================================================
   ptd_axi_mem_bfm #(
-      .ID_W  (ID_W),
-      .ADDR_W(ADDR_W),
-      .DATA_W(DATA_W)
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W)
   ) u_mem (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -92,9 +88,9 @@ module ptd_tb_top
   );
 
   ptd_axi_mgr_chk #(
-      .ID_W       (ID_W),
-      .ADDR_W     (ADDR_W),
-      .DATA_W     (DATA_W),
+      .ID_W       (AXI_ID_W),
+      .ADDR_W     (AXI_ADDR_W),
+      .DATA_W     (AXI_DATA_W),
       .ENCODER_EN (ENCODER_EN),
       .HARQ_EN    (HARQ_EN),
       .TABLE_EN   (TABLE_EN),
@@ -128,9 +124,9 @@ module ptd_tb_top
   );
 
   ptd_axi_mem_chk #(
-      .ID_W  (ID_W),
-      .ADDR_W(ADDR_W),
-      .DATA_W(DATA_W)
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W)
   ) u_mem_chk (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -189,8 +185,8 @@ module ptd_tb_top
   );
 
   ptd_irq_checker #(
-      .ID_W  (ID_W),
-      .ADDR_W(ADDR_W)
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(AXI_ADDR_W)
   ) u_irq_check (
       .clk           (clk),
       .rst_n         (rst_n),

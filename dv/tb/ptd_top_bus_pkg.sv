@@ -3,7 +3,18 @@
 // =============================================================================
 
 package ptd_top_bus_pkg;
-  import ptd_pkg::*;
+
+  // The netlist testbench has no RTL package, so the widths are kept here
+  // verilog_format: off
+  localparam int unsigned AXIL_ADDR_W = 12;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXIL_STRB_W = AXIL_DATA_W / 8;
+  localparam int unsigned AXI_ID_W    = 4;
+  localparam int unsigned AXI_ADDR_W  = 48;
+  localparam int unsigned AXI_LEN_W   = 8;
+  localparam int unsigned AXI_DATA_W  = 256;
+  localparam int unsigned AXI_STRB_W  = AXI_DATA_W / 8;
+  // verilog_format: on
 
   // ===========================================================================
   // AXI4-Lite subordinate
@@ -39,7 +50,7 @@ package ptd_top_bus_pkg;
   typedef struct packed {
     logic                  awvalid;
     logic [AXI_ID_W-1:0]   awid;
-    logic [ADDR_W-1:0]     awaddr;
+    logic [AXI_ADDR_W-1:0] awaddr;
     logic [AXI_LEN_W-1:0]  awlen;
     logic [2:0]            awsize;
     logic [1:0]            awburst;
@@ -52,7 +63,7 @@ package ptd_top_bus_pkg;
     logic                  bready;
     logic                  arvalid;
     logic [AXI_ID_W-1:0]   arid;
-    logic [ADDR_W-1:0]     araddr;
+    logic [AXI_ADDR_W-1:0] araddr;
     logic [AXI_LEN_W-1:0]  arlen;
     logic [2:0]            arsize;
     logic [1:0]            arburst;
