@@ -62,11 +62,12 @@ test-gl-inline: $(GL_BUILD)/gl_netlist.v $(GL_DIR)/gl_inline_check.py
 	  "$(wildcard syn/models/*.v)" $(GL_LIBERTY) | tee $(GL_BUILD)/inline/check.log
 	grep -q '^PASS gl_inline' $(GL_BUILD)/inline/check.log
 
-# The testbench passes the build options as parameters, which the netlist
-# no longer has, so PINNOTFOUND is waived. The bound checkers reach into RTL
-# internals and are left out. Yosys writes each wide port connection on one
-# line (up to about 230,000 characters), above the preprocessor token limit.
-GL_VFLAGS := -Wno-PINNOTFOUND --preproc-token-limit 1000000
+# A netlist has no build options, so both netlist builds define PTD_NETLIST,
+# which leaves them out of the ptd_top instance of the shell. The bound
+# checkers reach into RTL internals and are left out. Yosys writes each wide
+# port connection on one line (up to about 230,000 characters), above the
+# preprocessor token limit.
+GL_VFLAGS := +define+PTD_NETLIST --preproc-token-limit 1000000
 
 $(GL_BUILD)/tb_gl/Vptd_tb_top: $(GL_BUILD)/gl_netlist.v $(TB_SOURCES) | gl-inputs
 	rm -f $@
@@ -83,8 +84,6 @@ test-gl-top: test-gl-cells test-gl-inline $(GL_BUILD)/tb_gl/Vptd_tb_top $(GL_BUI
 
 # Icarus starts every register at X. Compiling the full netlist with the
 # vendor models takes about 14 GB for 4 minutes, the run about 5 GB.
-# PTD_NETLIST drops the build options from the shell, because Icarus stops
-# on a parameter that the netlist does not have.
 GL_RESET_SOURCES := $(TB_DIR)/ptd_top_bus_pkg.sv $(TB_DIR)/ptd_top_shell.sv $(GL_DIR)/ptd_gl_reset_tb.sv
 
 test-gl-reset: gl-inputs

@@ -20,7 +20,7 @@ module ptd_top_shell
 );
 
   // A synthesized ptd_top has no parameters, and Icarus stops on an override
-  // of one that is missing, so netlist builds define PTD_NETLIST.
+  // of one that is missing, so the netlist builds define PTD_NETLIST.
   ptd_top #(
 `ifndef PTD_NETLIST
       .ENCODER_EN (ENCODER_EN),
