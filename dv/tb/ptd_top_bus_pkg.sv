@@ -4,7 +4,8 @@
 
 package ptd_top_bus_pkg;
 
-  // The netlist testbench has no RTL package, so the widths are kept here
+  // Copies of the ptd_pkg widths, because the netlist builds compile no RTL
+  // package. The shell compares them with ptd_pkg in the RTL builds.
   // verilog_format: off
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned AXIL_DATA_W = 32;

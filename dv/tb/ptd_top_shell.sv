@@ -19,6 +19,15 @@ module ptd_top_shell
     output logic      irq
 );
 
+`ifndef PTD_NETLIST
+  // Bus widths
+  if (AXIL_ADDR_W != ptd_pkg::AXIL_ADDR_W || AXIL_DATA_W != ptd_pkg::AXIL_DATA_W
+      || AXI_ID_W != ptd_pkg::AXI_ID_W || AXI_ADDR_W != ptd_pkg::ADDR_W
+      || AXI_LEN_W != ptd_pkg::AXI_LEN_W || AXI_DATA_W != ptd_pkg::AXI_DATA_W) begin : g_width
+    $error("ptd_top_bus_pkg widths differ from ptd_pkg");
+  end
+`endif
+
   // A synthesized ptd_top has no parameters, and Icarus stops on an override
   // of one that is missing, so the netlist builds define PTD_NETLIST.
   ptd_top #(
