@@ -45,11 +45,18 @@ create_clock -name io_clock -period $clk_period
 #                       parasitics after clock-tree synthesis. Without it,
 #                       1,202 endpoints failed hold by up to 467 ps before
 #                       repair. With it, 72 failed hold by up to 51 ps.
+#   ptd_job_queue_flat  400 ps on the 147 um die, on placement parasitics after
+#                       clock-tree synthesis. The tree reaches its 7,263 flops
+#                       at 410 to 459 ps (mean 432) and its 14 macros at 307
+#                       to 378 ps. Setup and hold both pass from 300 to 400 ps
+#                       (+157.7 and +37.2 ps at 400). Without it, 1,565
+#                       endpoints failed hold by up to 296 ps.
 set piece_latency {
   ptd_derm_body_flat  220
   ptd_llr_store_flat  620
   ptd_array_glue_flat 390
   ptd_agu_table_flat  600
+  ptd_job_queue_flat  400
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {
