@@ -11,6 +11,7 @@ module ptd_tb_driver
 );
 
   localparam int unsigned RINGS = 2;
+  localparam int unsigned BUS_DRAIN_CYCLES = 20000;
 
   // ===========================================================================
   // Software view
@@ -329,6 +330,7 @@ module ptd_tb_driver
     logic [31:0] value;
     logic [31:0] prod;
     int unsigned count;
+    int unsigned drain;
 
     // Nothing beyond the expected records
     repeat (settle) @(posedge clk);
@@ -354,9 +356,15 @@ module ptd_tb_driver
       fail($sformatf("completion ring not drained: PROD %0d CONS %0d", prod, value));
     end
 
-    // Idle block and bus
+    // Idle block and bus. The other transfers of a job that failed on a DMA
+    // error run to their end after its record, so the bus gets a bounded drain.
     reg_read(R_STATUS, value);
     if (value[0] !== 1'b0) fail($sformatf("STATUS.BUSY still set (%08h)", value));
+    drain = 0;
+    while (!u_mem.idle() && drain < BUS_DRAIN_CYCLES) begin
+      @(posedge clk);
+      drain++;
+    end
     if (!u_mem.idle()) begin
       fail($sformatf(
            "AXI still active: %0d reads and %0d writes outstanding",
