@@ -51,12 +51,20 @@ create_clock -name io_clock -period $clk_period
 #                       to 378 ps. Setup and hold both pass from 300 to 400 ps
 #                       (+157.7 and +37.2 ps at 400). Without it, 1,565
 #                       endpoints failed hold by up to 296 ps.
+#   ptd_dma_wr_clients_flat
+#                       340 ps over 3,392 flops (326 to 358 ps) and 321 ps
+#                       over its 14 macros on the 116 um die, on placement
+#                       parasitics after clock-tree synthesis. Without it,
+#                       3,147 endpoints failed hold by up to 204 ps and hold
+#                       repair stopped at its buffer limit. With it, 191
+#                       failed hold by up to 12 ps before repair.
 set piece_latency {
-  ptd_derm_body_flat  220
-  ptd_llr_store_flat  620
-  ptd_array_glue_flat 390
-  ptd_agu_table_flat  600
-  ptd_job_queue_flat  400
+  ptd_derm_body_flat      220
+  ptd_llr_store_flat      620
+  ptd_array_glue_flat     390
+  ptd_agu_table_flat      600
+  ptd_job_queue_flat      400
+  ptd_dma_wr_clients_flat 340
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {
