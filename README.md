@@ -184,14 +184,26 @@ comments.
 (`syn/config.mk`), and its detailed routing took 1 h 12 min on 6 threads,
 from 27,604 violations after the first iteration to none. The body of
 `ptd_derm` sits at 30 % utilization with the same pin setting and the port
-latency of its own clock tree (220 ps, `syn/constraint.sdc`).
+latency of its own clock tree (220 ps, `syn/constraint.sdc`). The SISO array
+glue carries the latency of its own tree as well (390 ps), and its detailed
+routing took 1 h 4 min on 6 threads, from 9,619 violations after the first
+iteration to none. Without that latency its clock-tree synthesis stopped at
+the hold-buffer limit. The array glue's tree d238a31 has the synthesizable
+RTL of the array units of this release. After the layouts of `ptd_output`
+and of the two `ptd_derm` pieces, the set-up steps of `ptd_derm_setup`
+became an enumeration with the same encoding, and several widths of
+`ptd_derm` and `ptd_output` were named. `ptd_output_flat` of this release
+was proven equivalent to that of tree d238a31 with the Yosys equivalence
+passes (`equiv_make`, `equiv_simple`, `equiv_induct`, 5,959 cells proven).
+The same proof of the whole `ptd_derm` had not ended after 90 minutes and
+was stopped, so the derm pieces rest on reading the change.
 
 ```
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  pass
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  pass
 ptd_ext_store_flat        FAIL no kept reports
-ptd_array_glue_flat       FAIL no kept reports
+ptd_array_glue_flat          38174     43519     43519         0     339.7     100.3     770.3      49.5   d238a31      1:32      15.4  pass
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
 ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  pass
@@ -293,28 +305,41 @@ ptd_enc_output_flat       FAIL no kept reports
   minutes at 5.7 GB, so neither netlist test has run on a netlist of the
   current tree.
 * Layout (`make -C syn pnr-report`, table above) is clean and kept for
-  `ptd_siso_engine`, `ptd_perm_net`, `ptd_iter_ctrl`, `ptd_csr`,
-  `ptd_output`, `ptd_agu` without its table, and the body and byte window of
-  `ptd_derm`. The other units have not run to the end:
+  `ptd_siso_engine`, `ptd_perm_net`, the SISO array glue, `ptd_iter_ctrl`,
+  `ptd_csr`, `ptd_output`, `ptd_agu` without its table, and the body and
+  byte window of `ptd_derm`. The other units have not run to the end:
+  - Pieces whose flops are loaded straight from ports need the port latency
+    of their own clock tree, or hold repair after clock-tree synthesis runs
+    out of buffers. Latencies measured on placement parasitics after
+    clock-tree synthesis are now in `syn/constraint.sdc` for the array glue,
+    `ptd_agu_table`, `ptd_job_queue`, `ptd_llr_store` and the DMA write
+    clients. The other pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`
+    have not been measured.
   - `ptd_llr_store` (13,536 cells, 16 macros) has its macros placed by
-    `syn/ptd_llr_store_macros.tcl`, and its port latency (760 ps) was
-    measured on global-routing parasitics of its 555 um die. A full run on
-    tree 02b03d8 passed global routing and its repair, but its detailed
-    routing reached 20.6 GB at 40 % of the first iteration on 3 threads and
-    was stopped. The die of 15 % utilization has to shrink before this unit
-    can route on a 24 GB machine.
-  - `ptd_job_queue` was stopped four times in detailed routing for memory,
-    the last at 12.5 GB with global routing clean. Its best figure is 18 hold
-    violations (worst -13.4 ps) after clock-tree synthesis with an earlier
-    SDC. Its clock insertion delay has not been measured, so it has no
-    latency entry in the SDC.
-  - Not yet laid out: `ptd_ext_store`, the SISO array glue, `ptd_agu_table`
-    and the other pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`. Pieces
-    made by `syn/cut.tcl` have only been synthesized.
-  - Detailed routing of units of about 50,000 cells needs 17 to 20 GB
-    (`ptd_perm_net` 18.9 GB on 6 threads), so only one such layout can run
-    at a time on an 8-core, 24 GB machine, beside nothing else that is
-    large.
+    `syn/ptd_llr_store_macros.tcl`. Its detailed routing on the 555 um die
+    of 15 % utilization passed 19 GB in the first iteration, on one thread
+    as on three, and was stopped twice. It now sits at 30 % (393 um) with a
+    pin on every track, and on that die it has been placed only, with a
+    port latency of 620 ps at which the port paths pass setup and hold.
+  - `ptd_ext_store` (44,356 cells, 176 macros): the macro placer found no
+    solution at 30 % utilization with the default 5 um halo, and at 25 %
+    with a 2 um halo detailed placement could not legalize 97 cells in the
+    gaps between the soft-output macros. It now takes a 4 um halo at 22 %.
+  - `ptd_agu_table` (49,847 cells, 96 macros) is placed at 40 % with a
+    2 um halo and has a port latency of 600 ps. Before repair, 24 paths
+    failed setup after clock-tree synthesis, the worst by 290.9 ps from the
+    read-row register of a table RAM through the row select to `read_addr`
+    across the 291 um die. It has not been routed.
+  - `ptd_job_queue` was stopped four times in detailed routing for memory
+    in earlier runs, without a latency entry. With its measured 400 ps it
+    has been placed only, and its registered ring-size masks are not in
+    that placement.
+  - Not yet laid out: the other pieces of `ptd_derm`, `ptd_dma` and
+    `ptd_encoder`. Pieces made by `syn/cut.tcl` have only been synthesized.
+  - Detailed routing of units of about 40,000 to 50,000 cells needs 15 to
+    20 GB (the array glue 16.1 GB and `ptd_perm_net` 18.9 GB on 6 threads),
+    so only one such layout can run at a time on an 8-core, 24 GB machine,
+    beside nothing else that is large.
 * The testbench weaknesses below are known and not fixed.
   - A reset in the middle of a half-iteration is placed by timing only,
     because the testbench watches the ports only.
