@@ -58,6 +58,13 @@ create_clock -name io_clock -period $clk_period
 #                       3,147 endpoints failed hold by up to 204 ps and hold
 #                       repair stopped at its buffer limit. With it, 191
 #                       failed hold by up to 12 ps before repair.
+#   ptd_ext_store_flat  880 ps on the 381 um die of 22 % utilization, on
+#                       placement parasitics after clock-tree synthesis. Its
+#                       tree reaches 3,944 flops at 829 to 1,140 ps (mean 885)
+#                       and 176 macros at 725 to 1,045 ps. Setup passes from
+#                       400 to 1,000 ps, but about 4,000 endpoints still fail
+#                       hold before repair at any latency (at best by 147 ps
+#                       from 850 to 900 ps), so hold repair has to close them.
 set piece_latency {
   ptd_derm_body_flat      220
   ptd_llr_store_flat      620
@@ -65,6 +72,7 @@ set piece_latency {
   ptd_agu_table_flat      600
   ptd_job_queue_flat      400
   ptd_dma_wr_clients_flat 340
+  ptd_ext_store_flat      880
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {

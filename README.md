@@ -312,8 +312,8 @@ ptd_enc_output_flat       FAIL no kept reports
     of their own clock tree, or hold repair after clock-tree synthesis runs
     out of buffers. Latencies measured on placement parasitics after
     clock-tree synthesis are now in `syn/constraint.sdc` for the array glue,
-    `ptd_agu_table`, `ptd_job_queue`, `ptd_llr_store` and the DMA write
-    clients. The other pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`
+    `ptd_agu_table`, `ptd_job_queue`, `ptd_llr_store`, `ptd_ext_store` and
+    the DMA write clients. The other pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`
     have not been measured.
   - `ptd_llr_store` (13,536 cells, 16 macros) has its macros placed by
     `syn/ptd_llr_store_macros.tcl`. Its detailed routing on the 555 um die
@@ -324,7 +324,13 @@ ptd_enc_output_flat       FAIL no kept reports
   - `ptd_ext_store` (44,356 cells, 176 macros): the macro placer found no
     solution at 30 % utilization with the default 5 um halo, and at 25 %
     with a 2 um halo detailed placement could not legalize 97 cells in the
-    gaps between the soft-output macros. It now takes a 4 um halo at 22 %.
+    gaps between the soft-output macros. At 22 % with a 4 um halo (381 um
+    die) it places, but its clock tree reaches its flops at 829 to
+    1,140 ps and its macros at 725 to 1,045 ps. With the port latency of
+    880 ps now in the SDC about 4,000 endpoints still fail hold before
+    repair, by up to 147 ps, so this third attempt has not been routed
+    either. Best figure: placed, setup met after clock-tree synthesis
+    before repair.
   - `ptd_agu_table` (49,847 cells, 96 macros) is placed at 40 % with a
     2 um halo and has a port latency of 600 ps. Before repair, 24 paths
     failed setup after clock-tree synthesis, the worst by 290.9 ps from the
