@@ -226,8 +226,14 @@ module ptd_jq_complete
     if (to_page < (PAGE_REC_W + 1)'(burst)) burst = BURST_W'(to_page);
   end
 
-  assign start = !hold && waiting != '0 && in_flight != XFILL_W'(CPL_TRANSFERS) &&
-      !req_pending && data_left == '0 &&
+  // A failed response stops new writes in its own cycle, because hold is
+  // only set in the next one
+  logic fail_taken;
+
+  assign fail_taken = cpl_wr.rsp_valid && cpl_wr.rsp_ready && cpl_wr.rsp_err;
+
+  assign start = !hold && !fail_taken && waiting != '0 &&
+      in_flight != XFILL_W'(CPL_TRANSFERS) && !req_pending && data_left == '0 &&
       (in_flight == '0 || quiet_done || burst == BURST_W'(CPL_BURST) ||
        RING_IDX_W'(burst) == to_end || (PAGE_REC_W + 1)'(burst) == to_page);
 
@@ -306,7 +312,7 @@ module ptd_jq_complete
       in_flight <= in_flight + XFILL_W'(start) - XFILL_W'(rsp_take);
 
       // responses, the first failure of a round is kept
-      if (rsp_take && cpl_wr.rsp_err && !hold) begin
+      if (fail_taken && !hold) begin
         hold          <= 1'b1;
         cpl_err_valid <= 1'b1;
         cpl_err_resp  <= cpl_wr.rsp_resp;

@@ -34,6 +34,7 @@ module ptd_job_queue_chk
     input logic     cpl_rsp_valid,
     input logic     cpl_rsp_ready,
     input logic     cpl_rsp_err,
+    input logic     cpl_err_valid,
 
     // job tokens
     input logic dec_job_valid,
@@ -335,6 +336,13 @@ module ptd_job_queue_chk
       cpl_req_valid && cpl_req_ready |->
       ring_idx_t'(cpl_req_addr - cpl_base >> CPL_ALIGN_W) == expect_slot ||
       (rewind_allowed && ring_idx_t'(cpl_req_addr - cpl_base >> CPL_ALIGN_W) == cpl_prod));
+  // no new write from a failed response until CPL_ERR.VALID is cleared
+  write_stops_on_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cpl_rsp_valid && cpl_rsp_ready && cpl_rsp_err) || cpl_err_valid |=>
+      !cpl_req_valid || $past(
+      cpl_req_valid && !cpl_req_ready
+  ));
   write_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_req_valid |->
@@ -374,6 +382,7 @@ bind ptd_job_queue ptd_job_queue_chk #(
     .cpl_rsp_valid (cpl_wr.rsp_valid),
     .cpl_rsp_ready (cpl_wr.rsp_ready),
     .cpl_rsp_err   (cpl_wr.rsp_err),
+    .cpl_err_valid (regs.cpl_err_valid),
     .dec_job_valid (dec_job.valid),
     .dec_job_ready (dec_job.ready),
     .dec_job       (dec_job.job),
