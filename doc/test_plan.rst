@@ -821,6 +821,9 @@ Run                        Build    Stream and bus
                                     the build without options, whose failed record
                                     write is followed by a record write 10 cycles
                                     later
+``soak_cpl_err_order``     default  The seed ``soak_0138`` with record writes
+                                    answered after 1 to 1,001 cycles and a failed
+                                    write of record 3
 =========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
@@ -868,13 +871,29 @@ on a shared HARQ buffer met a failed input read of another job, where the
 specification leaves DETAIL free and the model names the input read. The
 generator no longer places errors on shared buffers.
 
-The three known failures are judged as follows. In ``soak_enc_table_tail``
-the design follows section 12 of the specification, and the end-of-run check
-of the testbench, which wants the bus idle 200 cycles after the last record,
-is stricter than the specification. In ``soak_cpl_err_race_min`` a record
-write starts 10 cycles after a failed record write, against section 6. In
-``soak_cpl_err_order`` a bound checker of the design fails before any port
-check, so the rule of the specification that is broken is not yet known.
+The soak failures were judged as follows. In ``soak_enc_table_tail`` the
+design follows section 12 of the specification, and the end-of-run check of
+the testbench, which wants the bus idle 200 cycles after the last record, is
+stricter than the specification.
+
+``soak_cpl_err_order`` failed on a fault of the completion writer, which could
+start a record write in the cycle in which it took a failed write response,
+because the failure stopped new writes only from the next cycle. That write
+used up the rewind that the assertion ``write_in_order`` allows after a
+failure, so the assertion failed on the rewrite from CPL_PROD. The assertion
+follows section 6 and is unchanged. The writer now starts no write in that
+cycle, and the bound checker asserts ``write_stops_on_failure`` (no new record
+write request after a failed response while CPL_ERR.VALID is set). The run
+passes with the fix. Because the fix changes nothing before that cycle, the
+failing write started in it.
+
+``soak_cpl_err_race_min`` still fails against section 6 and stays a known
+failure. Its write of record 5 is requested before the writer takes the failed
+response, which the DMA passes on 3 cycles after the B handshake, so the fix
+above does not reach it. The write then reaches the AW channel 10 cycles after
+the failed response. Closing this window needs the write path to hold back
+completion bursts once a failed completion response is on the port, or fewer
+record writes in flight, and neither has been done.
 
 2. Coverage measurement
 =======================
