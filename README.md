@@ -266,6 +266,16 @@ ptd_enc_output_flat       FAIL no kept reports
   record burst as soon as none is in flight, which takes about one of the
   eight write bursts during such a stream, so batching records while an
   encode stream runs is the next step.
+* After a failed completion-record write, a record write that the job queue
+  requested before it took the failed response can still reach the AW
+  channel (`soak_cpl_err_race_min`, listed in `dv/tests/known_fail.txt`,
+  record 5 written 10 cycles after the DECERR of records 2 to 4). Section 6
+  of the specification allows no record write until CPL_ERR.VALID is
+  cleared. The failed records and every later one are written again in
+  order after the clear, and CPL_PROD never passes a record that was not
+  written with OKAY, so software reads no wrong record. The same fault in
+  the cycle of the failed response itself was found by the soak runs and
+  fixed (`soak_cpl_err_order`).
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
