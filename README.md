@@ -271,9 +271,10 @@ ptd_enc_output_flat       FAIL no kept reports
   channel (`soak_cpl_err_race_min`, listed in `dv/tests/known_fail.txt`,
   record 5 written 10 cycles after the DECERR of records 2 to 4). Section 6
   of the specification allows no record write until CPL_ERR.VALID is
-  cleared. The failed records and every later one are written again in
-  order after the clear, and CPL_PROD never passes a record that was not
-  written with OKAY, so software reads no wrong record. The same fault in
+  cleared. The run stops at that first error, so what software would read
+  afterwards has not been checked. By section 6 the failed record and every
+  later one are written again in order after the clear, and CPL_PROD passes
+  a record only after its write returns OKAY. The same fault in
   the cycle of the failed response itself was found by the soak runs and
   fixed (`soak_cpl_err_order`).
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
