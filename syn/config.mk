@@ -121,3 +121,9 @@ export GPL_ROUTABILITY_DRIVEN = 0
 # machine, and with this placement global routing has no overflow.
 export MACRO_PLACEMENT_TCL    = $(PTD_ROOT)/syn/ptd_llr_store_macros.tcl
 endif
+
+# Hold repair works at the slow corner. The DMA write clients then failed hold
+# at the fast corner by 7.9 ps, so their repair keeps a margin.
+ifeq ($(DESIGN_NAME),ptd_dma_wr_clients_flat)
+export HOLD_SLACK_MARGIN = 20
+endif
