@@ -76,9 +76,10 @@ The test command is `make -j4 ci`. `.ci/run` installs the missing Debian
 tools and NumPy, fails if slang, SymbiYosys, eqy or the Verible formatter is
 missing, and then runs the test command. On a clean clone of commit 00ca350
 with an empty HOME, `.ci/run` passed in 2,683 s on an 8-core, 24 GB machine,
-beside the layout of the DMA write clients. `make test` with coverage took
-1,919 s of that time, and `make mutants` closed all 45 rows in 750 s at four jobs. 251 of the 254
-top-level runs pass, and `throughput_harq`, `enc_stream_k96` and
+beside the layout of the DMA write clients. This is above the half hour that
+CI aims at. `make test` with coverage took 1,919 s of that time, and `make
+mutants` closed all 45 rows in 750 s at four jobs. 251 of the 254 top-level
+runs pass, and `throughput_harq`, `enc_stream_k96` and
 `soak_cpl_err_race_min` are the known failures, each with the failure text
 that `dv/tests/known_fail.txt` gives for it. Later commits changed only
 `syn/config.mk`, the README and the kept layout reports.
