@@ -209,7 +209,7 @@ ptd_derm_expand_flat      FAIL no kept reports
 ptd_derm_wb_flat          FAIL no kept reports
 ptd_dma_body_flat         FAIL no kept reports
 ptd_dma_rd_clients_flat   FAIL no kept reports
-ptd_dma_wr_clients_flat   FAIL no kept reports
+ptd_dma_wr_clients_flat      19316     24227     24227         0     370.0      70.6     869.0      10.8   40b4b8c      0:29       9.1  pass
 ptd_encoder_body_flat     FAIL no kept reports
 ptd_enc_core_flat         FAIL no kept reports
 ptd_enc_seen              FAIL no kept reports
@@ -309,8 +309,12 @@ ptd_enc_output_flat       FAIL no kept reports
   current tree.
 * Layout (`make -C syn pnr-report`, table above) is clean and kept for
   `ptd_siso_engine`, `ptd_perm_net`, the SISO array glue, `ptd_iter_ctrl`,
-  `ptd_csr`, `ptd_output`, `ptd_agu` without its table, and the body and
-  byte window of `ptd_derm`. The other units have not run to the end:
+  `ptd_csr`, `ptd_output`, `ptd_agu` without its table, the body and byte
+  window of `ptd_derm`, and the DMA write clients. The first run of the
+  write clients with their port latency ended with every net routed and
+  setup met, but failed hold at the fast corner by 7.9 ps. Their hold repair
+  now keeps a 20 ps margin (`syn/config.mk`), and the second run is the one
+  kept. The other units have not run to the end:
   - Pieces whose flops are loaded straight from ports need the port latency
     of their own clock tree, or hold repair after clock-tree synthesis runs
     out of buffers. Latencies measured on placement parasitics after
