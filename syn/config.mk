@@ -91,7 +91,6 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 ifneq ($(filter $(DESIGN_NAME),$(PTD_COMPACT_UNITS)),)
 export CORE_UTILIZATION = 30
-export PLACE_DENSITY    = 0.55
 endif
 
 # The register-file pieces hold 96 and 176 small macros. With the default halo
@@ -101,8 +100,7 @@ endif
 # halo the extrinsic store left 97 cells that detailed placement could not
 # legalize in the gaps between its soft-output macros, so it takes 4 um at
 # 22 %.
-PTD_REGFILE_UNITS = ptd_agu_table_flat ptd_ext_store_flat
-ifneq ($(filter $(DESIGN_NAME),$(PTD_REGFILE_UNITS)),)
+ifeq ($(DESIGN_NAME),ptd_agu_table_flat)
 export MACRO_PLACE_HALO = 2 2
 endif
 ifeq ($(DESIGN_NAME),ptd_ext_store_flat)
