@@ -65,6 +65,21 @@ create_clock -name io_clock -period $clk_period
 #                       400 to 1,000 ps, but about 4,000 endpoints still fail
 #                       hold before repair at any latency (at best by 147 ps
 #                       from 850 to 900 ps), so hold repair has to close them.
+#   ptd_derm_expand_flat
+#                       240 ps over 1,170 flops (226 to 252 ps) on the 89 um
+#                       die, on placement parasitics after clock-tree
+#                       synthesis. Without it, 325 endpoints failed hold by up
+#                       to 103 ps. Setup and hold both pass from 200 to 300 ps
+#                       (+236.3 and +51.2 ps at 240).
+#   ptd_derm_wb_flat    250 ps over 2,768 flops (235 to 261 ps) on the 92 um
+#                       die, measured the same way. Without it, 695 endpoints
+#                       failed hold by up to 114 ps. Setup and hold both pass
+#                       from 200 to 300 ps (+202.4 and +38.0 ps at 250).
+#   ptd_enc_core_flat   225 ps over 1,749 flops (212 to 243 ps) on the 78 um
+#                       die, measured the same way. Without it, 1,052
+#                       endpoints failed hold by up to 103 ps. Setup and hold
+#                       both pass from 200 to 280 ps (+518.3 and +28.1 ps at
+#                       225).
 set piece_latency {
   ptd_derm_body_flat      220
   ptd_llr_store_flat      620
@@ -73,6 +88,9 @@ set piece_latency {
   ptd_job_queue_flat      400
   ptd_dma_wr_clients_flat 340
   ptd_ext_store_flat      880
+  ptd_derm_expand_flat    240
+  ptd_derm_wb_flat        250
+  ptd_enc_core_flat       225
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {
