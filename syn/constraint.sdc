@@ -80,6 +80,14 @@ create_clock -name io_clock -period $clk_period
 #                       endpoints failed hold by up to 103 ps. Setup and hold
 #                       both pass from 200 to 280 ps (+518.3 and +28.1 ps at
 #                       225).
+#   ptd_dma_body_flat   300 ps over 4,536 flops (283 to 311 ps) on the 113 um
+#                       die, measured the same way. Without it, 858 endpoints
+#                       failed hold by up to 161 ps. Setup and hold both pass
+#                       from 300 to 350 ps (+383.0 and +23.5 ps at 300).
+#   ptd_enc_seen        250 ps over 3,073 flops (238 to 256 ps) on the 91 um
+#                       die, measured the same way. Without it, 8 endpoints
+#                       failed hold by up to 29 ps. Setup and hold both pass
+#                       from 200 to 300 ps (+480.6 and +64.6 ps at 250).
 set piece_latency {
   ptd_derm_body_flat      220
   ptd_llr_store_flat      620
@@ -91,6 +99,8 @@ set piece_latency {
   ptd_derm_expand_flat    240
   ptd_derm_wb_flat        250
   ptd_enc_core_flat       225
+  ptd_dma_body_flat       300
+  ptd_enc_seen            250
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {
