@@ -88,6 +88,12 @@ create_clock -name io_clock -period $clk_period
 #                       die, measured the same way. Without it, 8 endpoints
 #                       failed hold by up to 29 ps. Setup and hold both pass
 #                       from 200 to 300 ps (+480.6 and +64.6 ps at 250).
+#   ptd_enc_output_flat 370 ps over 4,056 flops (356 to 390 ps) and 365 ps
+#                       over its 11 macros on the 134 um die, measured the same
+#                       way. Without it, 1,810 endpoints failed hold by up to
+#                       243 ps. From 300 to 400 ps setup passes (+380.4 ps at
+#                       350) and the same 39 internal endpoints fail hold by up
+#                       to 16 ps, left to hold repair.
 set piece_latency {
   ptd_derm_body_flat      220
   ptd_llr_store_flat      620
@@ -101,6 +107,7 @@ set piece_latency {
   ptd_enc_core_flat       225
   ptd_dma_body_flat       300
   ptd_enc_seen            250
+  ptd_enc_output_flat     370
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {
