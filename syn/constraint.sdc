@@ -94,6 +94,21 @@ create_clock -name io_clock -period $clk_period
 #                       243 ps. From 300 to 400 ps setup passes (+380.4 ps at
 #                       350) and the same 39 internal endpoints fail hold by up
 #                       to 16 ps, left to hold repair.
+#   ptd_dma_rd_clients_flat
+#                       450 ps on the 166 um die, measured the same way. The
+#                       tree reaches its 7,110 flops at 456 to 505 ps (mean
+#                       478) and its 20 macros at 399 to 534 ps. Without it,
+#                       4,164 endpoints failed hold by up to 426 ps. From 350
+#                       to 550 ps setup passes (+481.0 ps) and the worst hold
+#                       path is an internal one of -88.6 ps. At 450 ps the
+#                       fewest endpoints fail hold (27), left to hold repair.
+#   ptd_encoder_body_flat
+#                       400 ps on the 160 um die, measured the same way. The
+#                       tree reaches its 6,561 flops at 413 to 479 ps (mean
+#                       433) and its 20 macros at 349 to 437 ps. Without it,
+#                       22 endpoints failed setup by up to 106 ps and 6,529
+#                       failed hold by up to 332 ps. Setup and hold both pass
+#                       from 350 to 400 ps (+294.3 and +48.0 ps at 400).
 set piece_latency {
   ptd_derm_body_flat      220
   ptd_llr_store_flat      620
@@ -108,6 +123,8 @@ set piece_latency {
   ptd_dma_body_flat       300
   ptd_enc_seen            250
   ptd_enc_output_flat     370
+  ptd_dma_rd_clients_flat 450
+  ptd_encoder_body_flat   400
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {
