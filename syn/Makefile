@@ -61,10 +61,13 @@ KEEP_DIR     = signoff/$(DESIGN_NAME)
 KEEP_REPORTS = $(WORK)/reports/asap7/$(DESIGN_NAME)/base
 KEEP_LOGS    = $(WORK)/logs/asap7/$(DESIGN_NAME)/base
 
-# Step times, the commit, and a check that no folder of this machine is kept
+# Step times, the commit, and a check that no folder of this machine is kept.
+# The kept reports themselves do not mark the tree modified.
 define KEEP_TAIL
 cd $(KEEP_LOGS) && grep -H '^Elapsed time' *.log > $(abspath $(KEEP_DIR))/steps.txt
-git -C $(WORK) describe --always --abbrev=7 --dirty=-modified > $(KEEP_DIR)/tree.txt
+{ git -C $(WORK) rev-parse --short=7 HEAD; \
+  git -C $(WORK) diff --quiet HEAD -- ':(top)' ':(top,exclude)syn/signoff' || echo modified; } \
+  | paste -sd- > $(KEEP_DIR)/tree.txt
 ! grep -rlF -e '$(FLOW_HOME)' -e '$(abspath ..)' -e '$(WORK)' $(KEEP_DIR)
 endef
 
