@@ -66,8 +66,11 @@ test-gl-inline: $(GL_BUILD)/gl_netlist.v $(GL_DIR)/gl_inline_check.py
 # which leaves them out of the ptd_top instance of the shell. The bound
 # checkers reach into RTL internals and are left out. Yosys writes each wide
 # port connection on one line (up to about 230,000 characters), above the
-# preprocessor token limit.
-GL_VFLAGS := +define+PTD_NETLIST --preproc-token-limit 1000000
+# preprocessor token limit. The C++ files are compiled one by one, because
+# Verilator otherwise joins them into one file per build job, and each of the
+# two 400 MB files of a two-job build had taken 3.7 GB and not finished after
+# 8 minutes.
+GL_VFLAGS := +define+PTD_NETLIST --preproc-token-limit 1000000 --output-groups 0
 
 $(GL_BUILD)/tb_gl/Vptd_tb_top: $(GL_BUILD)/gl_netlist.v $(TB_SOURCES) | gl-inputs
 	rm -f $@

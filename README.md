@@ -153,9 +153,9 @@ section number without a document refers to the interface specification.
 | Deliberate test bugs M52 and M53 in `ptd_siso_array` (control rows) | equivalent from reset, k-induction on the array with stub units against its mutated copy, with a controller that switches jobs only while the array is idle, about 5 s each | proof | `scripts/run_mutants.sh build/mutants 1 M52` and `M53` |
 | Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 28,219 (+278.3), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The expander is from tree ea64c15 (unchanged since), the two encoder core pieces from tree d8063b6, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps; `ptd_job_queue` 42,332 (7,308, 14) +329.1 ps, port to port; `ptd_llr_store` 13,536 (199, 16) +672.1 ps, port to port | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
-| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,733 cells (147,688 flops, 399 macros), 285,837 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree 0b7dca7, whose synthesizable RTL is that of this release (synthesis 1 h 16 min and 5.7 GB peak, 1 h 24 min and 6.4 GB with the timing and unit reports, beside a layout and the tests), reports in `syn/signoff/ptd_top` |
-| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,161 (18,534, 31), `u_agu` 73,184 (10,126, 96), `u_csr` 2,792 (317), `u_derm` 107,307 (9,036), `u_dma` 106,649 (18,424, 50), `u_ext_store` 45,320 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,682 (7,954, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 50,018 (3,578), `u_siso_array` glue 53,353 (5,950, 16), each of 8 engines about 70,950 (7,972) | | `make -C syn units`, part of `make synth` (`syn/signoff/ptd_top/units_1_synth.rpt`) |
-| Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` on the netlist of tree 0b7dca7 (6 min 12 s, 13.3 GB peak) |
+| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,565 cells (147,733 flops, 399 macros), 285,829 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree eadef07, whose synthesizable RTL is that of this release (synthesis 47 min 44 s and 5.7 GB peak, 53 min and 6.3 GB with the timing and unit reports, beside layouts and tests), reports in `syn/signoff/ptd_top` |
+| Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,161 (18,534, 31), `u_agu` 73,184 (10,126, 96), `u_csr` 2,792 (317), `u_derm` 107,307 (9,036), `u_dma` 106,649 (18,424, 50), `u_ext_store` 45,223 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,611 (7,999, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 50,018 (3,578), `u_siso_array` glue 53,353 (5,950, 16), each of 8 engines about 70,950 (7,972) | | `make -C syn units`, part of `make synth` (`syn/signoff/ptd_top/units_1_synth.rpt`) |
+| Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` on the netlist of tree eadef07 (4 min 48 s, 13.3 GB peak) |
 | Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
 
 ### Layout
