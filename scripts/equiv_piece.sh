@@ -1,0 +1,138 @@
+#!/usr/bin/env bash
+# =============================================================================
+# equiv_piece.sh : layout piece of an earlier tree against this release
+# =============================================================================
+# Usage: equiv_piece.sh PIECE TREE [REF]   (REF defaults to HEAD)
+#
+# Both trees are exported from git, so uncommitted edits are not seen. Exit
+# status 0 means no synthesizable change or a closed proof, and anything else
+# (a build error, a time-out, an unproven signal) is a failure.
+set -euo pipefail
+piece=$1
+tree=$2
+ref=${3:-HEAD}
+cd "$(git rev-parse --show-toplevel)"
+build=$(realpath -m "${BUILD:-build}/equiv/$piece")
+yosys=${YOSYS:-yosys}
+timeout_s=${EQUIV_TIMEOUT:-3600}
+export EQUIV_SEQ=${EQUIV_SEQ:-2}
+export EQUIV_INDUCT_ARGS=${EQUIV_INDUCT_ARGS:-}
+
+rm -rf "$build"
+mkdir -p "$build/gold" "$build/gate"
+git archive "$tree" rtl syn | tar -x -C "$build/gold"
+git archive "$ref" rtl syn | tar -x -C "$build/gate"
+
+# =============================================================================
+# Flow settings of each side
+# =============================================================================
+# Read from the side's own config.mk, as the flow would see them. Without
+# FLOW_HOME no macro library is read, and a piece with macros fails to build.
+platform=${FLOW_HOME:+$FLOW_HOME/platforms/asap7}
+flow_var() {
+  make -s --no-print-directory -f "$1/syn/config.mk" -f - DESIGN_NAME="$piece" \
+    PLATFORM_DIR="${platform:-/nonexistent}" print <<< "print: ; @echo \$($2)"
+}
+
+for side in gold gate; do
+  dir=$build/$side
+  flow_var "$dir" VERILOG_FILES > "$dir.files"
+  flow_var "$dir" VERILOG_DEFINES > "$dir.defines"
+  flow_var "$dir" PTD_CUT > "$dir.cut"
+  flow_var "$dir" SYNTH_CANONICALIZE_TCL > "$dir.cut_tcl"
+  if [ -n "$platform" ]; then
+    flow_var "$dir" ADDITIONAL_LIBS > "$dir.libs"
+  else
+    : > "$dir.libs"
+  fi
+
+  echo "equiv: reading $piece of $side ($([ $side = gold ] && echo "$tree" || echo "$ref"))"
+  DESIGN_NAME=$piece EQUIV_OUTPUT=$dir EQUIV_FILES="$(cat "$dir.files")" \
+    EQUIV_DEFINES="$(cat "$dir.defines")" EQUIV_LIBS="$(cat "$dir.libs")" \
+    PTD_CUT="$(cat "$dir.cut")" EQUIV_CUT_TCL="$(cat "$dir.cut_tcl")" \
+    timeout "$timeout_s" "$yosys" -m slang -q -l "$dir.read.log" -c syn/equiv_read.tcl > /dev/null
+done
+
+# =============================================================================
+# Files of the piece
+# =============================================================================
+# Every file that holds an elaborated module, with the packages and
+# interfaces those files name, on either side, and the cut script where there
+# is a cut
+source_files() {
+  grep -o 'src "[^"|:]*' "$build/$1.full.il" | sed -E "s@^src \"(.*/)?$1/@@" | sort -u
+}
+named_files() {
+  local dir=$build/$1 listed=$2 name
+  for name in $(cat "${@:3}" | grep -oE '\b[a-z_0-9]+_(pkg|if)\b' | sort -u); do
+    grep -lE "^(package|interface) $name\b" "$dir"/rtl/*.sv | sed "s|^$dir/||" || true
+  done | sort -u | comm -23 - "$listed"
+}
+for side in gold gate; do
+  source_files $side > "$build/$side.list"
+  while true; do
+    extra=$(named_files $side "$build/$side.list" $(sed "s|^|$build/$side/|" "$build/$side.list"))
+    [ -z "$extra" ] && break
+    sort -u "$build/$side.list" - <<< "$extra" > "$build/$side.list.new"
+    mv "$build/$side.list.new" "$build/$side.list"
+  done
+  if grep -q '[^[:space:]]' "$build/$side.cut"; then
+    echo syn/cut.tcl >> "$build/$side.list"
+  fi
+done
+sort -u "$build/gold.list" "$build/gate.list" > "$build/files.txt"
+
+# Verible tokens without their offsets, so comments and layout drop out
+tokens() {
+  if [ -f "$1" ]; then
+    verible-verilog-syntax --printtokens "$1" | sed -n 's/^(\(#[^ ]*\) @[0-9]*-[0-9]*: \(.*\))$/\1 \2/p'
+  fi
+}
+changed=0
+for name in cut defines; do
+  if ! cmp -s "$build/gold.$name" "$build/gate.$name"; then
+    echo "equiv: the $name setting of $piece differs"
+    changed=1
+  fi
+done
+printf '%-36s %s\n' file "change since $tree" > "$build/changes.txt"
+while read -r file; do
+  old=$build/gold/$file
+  new=$build/gate/$file
+  if cmp -s "$old" "$new"; then
+    change=none
+  elif [[ $file == *.sv ]] && [ -f "$old" ] && [ -f "$new" ] &&
+    cmp -s <(tokens "$old") <(tokens "$new"); then
+    change="comments and layout only"
+  else
+    change=real
+    changed=1
+  fi
+  printf '%-36s %s\n' "$file" "$change" >> "$build/changes.txt"
+done < "$build/files.txt"
+cat "$build/changes.txt"
+
+# EQUIV_PROVE=always proves a piece without change as well, and never stops
+# after the list
+case "${EQUIV_PROVE:-auto}:$changed" in
+  never:* | auto:0)
+    echo "equiv: $piece, $([ $changed = 0 ] && echo no || echo a) synthesizable change since $tree"
+    exit 0
+    ;;
+esac
+
+# =============================================================================
+# Proof
+# =============================================================================
+echo "equiv: proving $piece of $ref against $tree"
+status=0
+DESIGN_NAME=$piece EQUIV_GOLD=$build/gold.il EQUIV_GATE=$build/gate.il \
+  /usr/bin/time -f "equiv: %e s, peak %M KB" -o "$build/time.txt" \
+  timeout "$timeout_s" "$yosys" -q -l "$build/prove.log" -c syn/equiv_prove.tcl > /dev/null || status=$?
+cat "$build/time.txt"
+grep -E 'Found [0-9]+ \$equiv|Of those cells|unproven|Proved [0-9]+' "$build/prove.log" | tail -6 || true
+if [ $status != 0 ]; then
+  echo "equiv: FAIL $piece (exit $status, log $build/prove.log)"
+  exit 1
+fi
+echo "equiv: PASS $piece"
