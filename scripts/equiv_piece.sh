@@ -82,11 +82,12 @@ for side in gold gate; do
 done
 sort -u "$build/gold.list" "$build/gate.list" > "$build/files.txt"
 
-# Verible tokens without their offsets, so comments and layout drop out
+# Verible tokens without their offsets, so comments and layout drop out. A
+# file Verible cannot read counts as changed.
 tokens() {
-  if [ -f "$1" ]; then
-    verible-verilog-syntax --printtokens "$1" | sed -n 's/^(\(#[^ ]*\) @[0-9]*-[0-9]*: \(.*\))$/\1 \2/p'
-  fi
+  verible-verilog-syntax --printtokens "$1" > "$2.raw" 2> /dev/null &&
+    sed -n 's/^(\(#[^ ]*\) @[0-9]*-[0-9]*: \(.*\))$/\1 \2/p' "$2.raw" > "$2" &&
+    [ -s "$2" ]
 }
 changed=0
 for name in cut defines; do
@@ -102,7 +103,8 @@ while read -r file; do
   if cmp -s "$old" "$new"; then
     change=none
   elif [[ $file == *.sv ]] && [ -f "$old" ] && [ -f "$new" ] &&
-    cmp -s <(tokens "$old") <(tokens "$new"); then
+    tokens "$old" "$build/old.tokens" && tokens "$new" "$build/new.tokens" &&
+    cmp -s "$build/old.tokens" "$build/new.tokens"; then
     change="comments and layout only"
   else
     change=real

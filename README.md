@@ -184,11 +184,16 @@ the hold-buffer limit. The array glue's tree d238a31 has the synthesizable
 RTL of the array units of this release. After the layouts of `ptd_output`
 and of the two `ptd_derm` pieces, the set-up steps of `ptd_derm_setup`
 became an enumeration with the same encoding, and several widths of
-`ptd_derm` and `ptd_output` were named. `ptd_output_flat` of this release
-was proven equivalent to that of tree d238a31 with the Yosys equivalence
-passes (`equiv_make`, `equiv_simple`, `equiv_induct`, 5,959 cells proven).
-The same proof of the whole `ptd_derm` had not ended after 90 minutes and
-was stopped, so the derm pieces rest on reading the change.
+`ptd_derm` and `ptd_output` were named. Of the kept layouts, only `ptd_output_flat` and
+`ptd_derm_body_flat` have synthesizable files that changed since their trees.
+Each is proven equivalent to the piece of its own tree by
+`scripts/equiv_piece.sh`, which reads both trees as the flow reads them (the
+cut of `syn/cut.tcl` included) and runs the Yosys equivalence passes. The
+output unit closed with 3,813 `$equiv` cells in 47 s and the derm body with
+4,134 cells in 6 min 39 s at 0.44 GB. The proof is the induction of
+`equiv_induct` and does not cover the start from reset. The byte window's
+files are unchanged since tree 8e8d557. `syn/signoff/README.rst` gives every
+kept layout against this release.
 
 ```
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
