@@ -105,7 +105,8 @@ export MACRO_PLACE_HALO = 2 2
 endif
 ifeq ($(DESIGN_NAME),ptd_ext_store_flat)
 export MACRO_PLACE_HALO = 4 4
-export CORE_UTILIZATION = 22
+export CORE_UTILIZATION = 35
+export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_store_macros.tcl
 endif
 
 # The channel store is nearly all macro area with a few thousand cells along
