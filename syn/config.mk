@@ -96,17 +96,22 @@ endif
 # The register-file pieces hold 96 and 176 small macros. With the default halo
 # the halos alone took most of the die, and the macro placer failed (no room
 # for the cells in the table RAM at 40 %, no annealing solution for the
-# extrinsic store at 30 %). The table RAM takes a 2 um halo. At 25 % with that
-# halo the extrinsic store left 97 cells that detailed placement could not
-# legalize in the gaps between its soft-output macros, so it takes 4 um at
-# 22 %.
+# extrinsic store at 30 %). The table RAM takes a 2 um halo.
 ifeq ($(DESIGN_NAME),ptd_agu_table_flat)
 export MACRO_PLACE_HALO = 2 2
 endif
+
+# The macro placer left the extrinsic store with 97 cells it could not
+# legalize at 25 %, and at 22 % with a clock tree 310 ps wide over its flops.
+# Its macros are placed by hand in facing column pairs, which fits 38 %.
+# Each macro takes its own leaf of the clock tree, because a default leaf
+# drove four clock pins of 25 fF each about 170 ps late at the fast corner,
+# and the writes from flops failed hold.
 ifeq ($(DESIGN_NAME),ptd_ext_store_flat)
-export MACRO_PLACE_HALO = 4 4
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION    = 38
 export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_store_macros.tcl
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
+                             -macro_clustering_size 2 -macro_clustering_max_diameter 20
 endif
 
 # The channel store is nearly all macro area with a few thousand cells along

@@ -58,13 +58,16 @@ create_clock -name io_clock -period $clk_period
 #                       3,147 endpoints failed hold by up to 204 ps and hold
 #                       repair stopped at its buffer limit. With it, 191
 #                       failed hold by up to 12 ps before repair.
-#   ptd_ext_store_flat  880 ps on the 381 um die of 22 % utilization, on
-#                       placement parasitics after clock-tree synthesis. Its
-#                       tree reaches 3,944 flops at 829 to 1,140 ps (mean 885)
-#                       and 176 macros at 725 to 1,045 ps. Setup passes from
-#                       400 to 1,000 ps, but about 4,000 endpoints still fail
-#                       hold before repair at any latency (at best by 147 ps
-#                       from 850 to 900 ps), so hold repair has to close them.
+#   ptd_ext_store_flat  600 ps on the 290 um die of 38 % utilization, on
+#                       placement parasitics after clock-tree synthesis with
+#                       one leaf buffer per macro. The tree reaches its 3,944
+#                       flops at 583 to 723 ps (mean 613) and its 176 macros
+#                       at 536 to 725 ps. Setup passes from
+#                       500 to 700 ps (+110.0 ps at 600). At 600 ps, 372
+#                       endpoints fail hold before repair: 213 soft-output
+#                       port bits by up to 13.7 ps, and writes from flops
+#                       into the soft-output and hard-decision macros by up
+#                       to 64.9 ps.
 set piece_latency {
   ptd_derm_body_flat      220
   ptd_llr_store_flat      620
@@ -72,7 +75,7 @@ set piece_latency {
   ptd_agu_table_flat      600
   ptd_job_queue_flat      400
   ptd_dma_wr_clients_flat 340
-  ptd_ext_store_flat      880
+  ptd_ext_store_flat      600
 }
 set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 if { [dict exists $piece_latency $piece] } {

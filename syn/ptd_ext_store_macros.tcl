@@ -12,10 +12,10 @@ set ext_height   33.6
 set small_width  6.08
 set small_height 16.8
 
-set ext_channel  12.0
-set soft_channel 16.56
+set ext_channel  10.0
+set soft_channel 14.56
 set hd_channel   12.0
-set band_gap     16.0
+set band_gap     12.0
 
 set ext_pitch   [expr { 2 * $ext_width + $ext_channel }]
 set soft_pitch  [expr { 2 * $small_width + $soft_channel }]
@@ -61,7 +61,7 @@ foreach inst [$block getInsts] {
 
 # Column pair of sub-banks 2b (pins right) and 2b + 1 (pins left), the
 # macros of each column listed from the bottom
-proc place_pair { x y pitch width height channel even odd } {
+proc place_pair { x y width height channel even odd } {
   for { set row 0 } { $row < [llength $even] } { incr row } {
     set row_y [expr { $y + $row * $height }]
     place_macro -macro_name [lindex $even $row] -location [list $x $row_y] -orientation MY
@@ -86,7 +86,7 @@ for { set bank 0 } { $bank < 8 } { incr bank } {
     lappend column $stack
   }
   set x [expr { $left + $bank * $soft_pitch }]
-  place_pair $x $y $soft_pitch $small_width $small_height $soft_channel {*}$column
+  place_pair $x $y $small_width $small_height $soft_channel {*}$column
 }
 
 # Hard-decision band
@@ -99,7 +99,7 @@ for { set bank 0 } { $bank < 8 } { incr bank } {
     lappend column [list $hd($slice,crc) $hd($slice,out)]
   }
   set x [expr { $hd_left + $bank * $hd_pitch }]
-  place_pair $x $y $hd_pitch $small_width $small_height $hd_channel {*}$column
+  place_pair $x $y $small_width $small_height $hd_channel {*}$column
 }
 
 # Extrinsic band
@@ -111,5 +111,5 @@ for { set bank 0 } { $bank < 8 } { incr bank } {
     lappend column [list $ext($sub_bank,0) $ext($sub_bank,1) $ext($sub_bank,2)]
   }
   set x [expr { $left + $bank * $ext_pitch }]
-  place_pair $x $y $ext_pitch $ext_width $ext_height $ext_channel {*}$column
+  place_pair $x $y $ext_width $ext_height $ext_channel {*}$column
 }
