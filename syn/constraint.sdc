@@ -62,12 +62,12 @@ create_clock -name io_clock -period $clk_period
 #                       placement parasitics after clock-tree synthesis with
 #                       one leaf buffer per macro. The tree reaches its 3,944
 #                       flops at 583 to 723 ps (mean 613) and its 176 macros
-#                       at 536 to 725 ps. Setup passes from
-#                       500 to 700 ps (+110.0 ps at 600). At 600 ps, 372
-#                       endpoints fail hold before repair: 213 soft-output
-#                       port bits by up to 13.7 ps, and writes from flops
-#                       into the soft-output and hard-decision macros by up
-#                       to 64.9 ps.
+#                       at 536 to 725 ps. Setup passes from 500 to 700 ps
+#                       (+110.0 ps at 600). At 600 ps, 372 endpoints fail
+#                       hold before repair: 213 soft-output port bits by up
+#                       to 13.7 ps, and writes from flops into the
+#                       soft-output and hard-decision macros by up to
+#                       64.9 ps.
 set piece_latency {
   ptd_derm_body_flat      220
   ptd_llr_store_flat      620
