@@ -104,9 +104,9 @@ endif
 # The macro placer left the extrinsic store with 97 cells it could not
 # legalize at 25 %, and at 22 % with a clock tree 310 ps wide over its flops.
 # Its macros are placed by hand in facing column pairs, which fits 38 %.
-# Each macro takes its own leaf of the clock tree, because a default leaf
-# drove four clock pins of 25 fF each about 170 ps late at the fast corner,
-# and the writes from flops failed hold.
+# Each macro takes its own leaf of the clock tree. A default leaf buffer
+# drove four clock pins of 25 fF each and took about 170 ps at the fast
+# corner, so the writes from flops into those macros failed hold.
 ifeq ($(DESIGN_NAME),ptd_ext_store_flat)
 export CORE_UTILIZATION    = 38
 export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_store_macros.tcl
