@@ -4,39 +4,19 @@
 
 module ptd_axi_mem_chk
   import ptd_tb_pkg::*;
-#(
-    parameter int unsigned ID_W   = 4,
-    parameter int unsigned ADDR_W = 48,
-    parameter int unsigned DATA_W = 256
-) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              awvalid,
-    input logic              awready,
-    input logic [  ID_W-1:0] awid,
-    input logic [ADDR_W-1:0] awaddr,
-    input logic [       7:0] awlen,
-    input logic              wvalid,
-    input logic              wready,
-    input logic              bvalid,
-    input logic              bready,
-    input logic [  ID_W-1:0] bid,
-    input logic [       1:0] bresp,
-    input logic              arvalid,
-    input logic              arready,
-    input logic [  ID_W-1:0] arid,
-    input logic [ADDR_W-1:0] araddr,
-    input logic [       7:0] arlen,
-    input logic              rvalid,
-    input logic              rready,
-    input logic [  ID_W-1:0] rid,
-    input logic [DATA_W-1:0] rdata,
-    input logic [       1:0] rresp,
-    input logic              rlast
+  import ptd_top_bus_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input axi_req_t req,
+    input axi_rsp_t rsp
 );
 
+  localparam int unsigned ID_W = AXI_ID_W;
+  localparam int unsigned ADDR_W = AXI_ADDR_W;
+  localparam int unsigned DATA_W = AXI_DATA_W;
+  localparam int unsigned STRB_W = AXI_STRB_W;
   localparam int unsigned IDS = 1 << ID_W;
-  localparam int unsigned STRB_W = DATA_W / 8;
 
   // Accepted burst in request order of its ID. Responses holds one bit per
   // response code that the burst may return.
@@ -143,7 +123,7 @@ module ptd_axi_mem_chk
     longint unsigned              line;
     logic            [       1:0] want;
     logic            [DATA_W-1:0] data;
-    int unsigned                  id = int'(rid);
+    int unsigned                  id = int'(rsp.rid);
     string                        name;
     if (reads[id].size() == 0) begin
       fail($sformatf("R id %0d: beat with no read of this ID outstanding", id));
@@ -153,15 +133,15 @@ module ptd_axi_mem_chk
     name = $sformatf("%s, beat %0d", request_text("R", id, request), r_beat[id]);
     line = line_of(request, r_beat[id]);
     want = request.forced != RESP_OKAY ? request.forced : u_mem.mem.range_error(1'b0, line);
-    if (rresp !== want) begin
-      fail($sformatf("%s: RRESP %s, expected %s", name, resp_name(rresp), resp_name(want)));
+    if (rsp.rresp !== want) begin
+      fail($sformatf("%s: RRESP %s, expected %s", name, resp_name(rsp.rresp), resp_name(want)));
     end
-    if (rlast !== (r_beat[id] + 1 == int'(request.beats))) begin
-      fail($sformatf("%s: RLAST %0d", name, rlast));
+    if (rsp.rlast !== (r_beat[id] + 1 == int'(request.beats))) begin
+      fail($sformatf("%s: RLAST %0d", name, rsp.rlast));
     end
     if (want == RESP_OKAY) begin
       data = u_mem.mem.read_line(line);
-      if (rdata !== data) begin
+      if (rsp.rdata !== data) begin
         fail($sformatf("%s: data is not the memory line at %012h", name, line));
       end
       data_beats++;
@@ -204,20 +184,21 @@ module ptd_axi_mem_chk
   endfunction
 
   function automatic void check_write_response();
-    request_t    request;
-    int unsigned id = int'(bid);
-    string       want;
+    request_t          request;
+    int unsigned       id = int'(rsp.bid);
+    logic        [1:0] resp = rsp.bresp;
+    string             want;
     if (writes[id].size() == 0) begin
       fail($sformatf("B id %0d: response with no write of this ID that has all its data", id));
       return;
     end
     request = writes[id][0];
     want    = allowed_text(request.responses);
-    if (!request.responses[bresp]) begin
+    if (!request.responses[resp]) begin
       fail($sformatf(
-           "%s: BRESP %s, expected %s", request_text("B", id, request), resp_name(bresp), want));
+           "%s: BRESP %s, expected %s", request_text("B", id, request), resp_name(resp), want));
     end
-    if (bresp != RESP_OKAY) error_answers++;
+    if (resp != RESP_OKAY) error_answers++;
   endfunction
 
   // ===========================================================================
@@ -258,32 +239,32 @@ module ptd_axi_mem_chk
 
       // Responses before requests, so that no burst is answered in the cycle
       // that accepts it, and B before W for the same reason
-      if (rvalid && rready) begin
+      if (rsp.rvalid && req.rready) begin
         check_read_beat();
-        r_beat[rid]++;
-        if (rlast) begin
-          void'(reads[rid].pop_front());
-          r_beat[rid] = 0;
+        r_beat[rsp.rid]++;
+        if (rsp.rlast) begin
+          void'(reads[rsp.rid].pop_front());
+          r_beat[rsp.rid] = 0;
         end
       end
-      if (bvalid && bready) begin
+      if (rsp.bvalid && req.bready) begin
         check_write_response();
-        void'(writes[bid].pop_front());
+        void'(writes[rsp.bid].pop_front());
       end
 
       // Requests
-      if (arvalid && arready) begin
-        reads[arid].push_back(accepted(1'b0, arid, araddr, arlen));
+      if (req.arvalid && rsp.arready) begin
+        reads[req.arid].push_back(accepted(1'b0, req.arid, req.araddr, req.arlen));
         read_bursts++;
       end
-      if (awvalid && awready) begin
+      if (req.awvalid && rsp.awready) begin
         request_t request;
-        request = accepted(1'b1, awid, awaddr, awlen);
+        request = accepted(1'b1, req.awid, req.awaddr, req.awlen);
         if (request.forced != RESP_OKAY) request.responses[request.forced] = 1'b1;
         aw_queue.push_back(request);
         write_bursts++;
       end
-      if (wvalid && wready) w_pending++;
+      if (req.wvalid && rsp.wready) w_pending++;
       match_write_beats();
     end
   end

@@ -4,44 +4,23 @@
 
 module ptd_axi_mgr_chk
   import ptd_tb_pkg::*;
+  import ptd_top_bus_pkg::*;
 #(
-    parameter int unsigned ID_W        = 4,
-    parameter int unsigned ADDR_W      = 48,
-    parameter int unsigned DATA_W      = 256,
-    parameter bit          ENCODER_EN  = 1'b1,
-    parameter bit          HARQ_EN     = 1'b1,
-    parameter bit          TABLE_EN    = 1'b1,
-    parameter bit          SOFT_OUT_EN = 1'b1
+    parameter bit ENCODER_EN  = 1'b1,
+    parameter bit HARQ_EN     = 1'b1,
+    parameter bit TABLE_EN    = 1'b1,
+    parameter bit SOFT_OUT_EN = 1'b1
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                awvalid,
-    input logic                awready,
-    input logic [    ID_W-1:0] awid,
-    input logic [  ADDR_W-1:0] awaddr,
-    input logic [         7:0] awlen,
-    input logic                wvalid,
-    input logic                wready,
-    input logic [DATA_W/8-1:0] wstrb,
-    input logic                bvalid,
-    input logic                bready,
-    input logic [    ID_W-1:0] bid,
-    input logic [         1:0] bresp,
-    input logic                arvalid,
-    input logic                arready,
-    input logic [    ID_W-1:0] arid,
-    input logic [  ADDR_W-1:0] araddr,
-    input logic [         7:0] arlen,
-    input logic                rvalid,
-    input logic                rready,
-    input logic [    ID_W-1:0] rid,
-    input logic [  DATA_W-1:0] rdata,
-    input logic [         1:0] rresp,
-    input logic                rlast
+    input logic     clk,
+    input logic     rst_n,
+    input axi_req_t req,
+    input axi_rsp_t rsp
 );
 
+  localparam int unsigned ID_W = AXI_ID_W;
+  localparam int unsigned DATA_W = AXI_DATA_W;
+  localparam int unsigned STRB_W = AXI_STRB_W;
   localparam int unsigned IDS = 1 << ID_W;
-  localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned MAX_BEATS = 32;
   localparam longint unsigned PAGE_BYTES = 4096;
   localparam int unsigned RD = 0;
@@ -561,39 +540,41 @@ module ptd_axi_mgr_chk
       end
 
       // Request valid start, for the error reaction check
-      if (arvalid && !ar_waiting) ar_since = cycle;
-      if (awvalid && !aw_waiting) aw_since = cycle;
-      ar_waiting = arvalid && !arready;
-      aw_waiting = awvalid && !awready;
+      if (req.arvalid && !ar_waiting) ar_since = cycle;
+      if (req.awvalid && !aw_waiting) aw_since = cycle;
+      ar_waiting = req.arvalid && !rsp.arready;
+      aw_waiting = req.awvalid && !rsp.awready;
 
       // Responses first, so an error seen in this cycle rules this request
-      if (rvalid && rready) begin
-        if (int'(rid) == RID_DESC && issued[RD][RID_DESC].size() != 0) begin
-          take_fetch_beat(rd_beat[rid], rresp, rdata);
+      if (rsp.rvalid && req.rready) begin
+        if (int'(rsp.rid) == RID_DESC && issued[RD][RID_DESC].size() != 0) begin
+          take_fetch_beat(rd_beat[rsp.rid], rsp.rresp, rsp.rdata);
         end
-        take_response(RD, int'(rid), rresp, rlast);
-        rd_beat[rid] = rlast ? 0 : rd_beat[rid] + 1;
+        take_response(RD, int'(rsp.rid), rsp.rresp, rsp.rlast);
+        rd_beat[rsp.rid] = rsp.rlast ? 0 : rd_beat[rsp.rid] + 1;
       end
-      if (bvalid && bready) take_response(WR, int'(bid), bresp, 1'b1);
+      if (rsp.bvalid && req.bready) take_response(WR, int'(rsp.bid), rsp.bresp, 1'b1);
 
-      if (arvalid && arready) begin
+      if (req.arvalid && rsp.arready) begin
         longint unsigned start;
         longint unsigned stop;
         bit              matched;
-        take_burst(RD, int'(arid), longint'(araddr), int'(arlen) + 1, ar_since, start, stop,
-                   matched);
+        take_burst(RD, int'(req.arid), longint'(req.araddr), int'(req.arlen) + 1, ar_since, start,
+                   stop, matched);
       end
 
-      if (awvalid && awready) begin
+      if (req.awvalid && rsp.awready) begin
         longint unsigned start;
         longint unsigned stop;
         bit              matched;
-        take_burst(WR, int'(awid), longint'(awaddr), int'(awlen) + 1, aw_since, start, stop,
-                   matched);
-        aw_queue.push_back('{awid, 64'(awaddr), 9'(awlen) + 9'd1, start, stop, matched});
+        wburst_t         burst;
+        take_burst(WR, int'(req.awid), longint'(req.awaddr), int'(req.awlen) + 1, aw_since, start,
+                   stop, matched);
+        burst = '{req.awid, 64'(req.awaddr), 9'(req.awlen) + 9'd1, start, stop, matched};
+        aw_queue.push_back(burst);
       end
 
-      if (wvalid && wready) w_queue.push_back(wstrb);
+      if (req.wvalid && rsp.wready) w_queue.push_back(req.wstrb);
       take_write_beats();
     end
   end

@@ -88,70 +88,22 @@ module ptd_tb_top
   );
 
   ptd_axi_mgr_chk #(
-      .ID_W       (AXI_ID_W),
-      .ADDR_W     (AXI_ADDR_W),
-      .DATA_W     (AXI_DATA_W),
       .ENCODER_EN (ENCODER_EN),
       .HARQ_EN    (HARQ_EN),
       .TABLE_EN   (TABLE_EN),
       .SOFT_OUT_EN(SOFT_OUT_EN)
   ) u_axi_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awvalid(m_axi_req.awvalid),
-      .awready(m_axi_rsp.awready),
-      .awid   (m_axi_req.awid),
-      .awaddr (m_axi_req.awaddr),
-      .awlen  (m_axi_req.awlen),
-      .wvalid (m_axi_req.wvalid),
-      .wready (m_axi_rsp.wready),
-      .wstrb  (m_axi_req.wstrb),
-      .bvalid (m_axi_rsp.bvalid),
-      .bready (m_axi_req.bready),
-      .bid    (m_axi_rsp.bid),
-      .bresp  (m_axi_rsp.bresp),
-      .arvalid(m_axi_req.arvalid),
-      .arready(m_axi_rsp.arready),
-      .arid   (m_axi_req.arid),
-      .araddr (m_axi_req.araddr),
-      .arlen  (m_axi_req.arlen),
-      .rvalid (m_axi_rsp.rvalid),
-      .rready (m_axi_req.rready),
-      .rid    (m_axi_rsp.rid),
-      .rdata  (m_axi_rsp.rdata),
-      .rresp  (m_axi_rsp.rresp),
-      .rlast  (m_axi_rsp.rlast)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (m_axi_req),
+      .rsp  (m_axi_rsp)
   );
 
-  ptd_axi_mem_chk #(
-      .ID_W  (AXI_ID_W),
-      .ADDR_W(AXI_ADDR_W),
-      .DATA_W(AXI_DATA_W)
-  ) u_mem_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awvalid(m_axi_req.awvalid),
-      .awready(m_axi_rsp.awready),
-      .awid   (m_axi_req.awid),
-      .awaddr (m_axi_req.awaddr),
-      .awlen  (m_axi_req.awlen),
-      .wvalid (m_axi_req.wvalid),
-      .wready (m_axi_rsp.wready),
-      .bvalid (m_axi_rsp.bvalid),
-      .bready (m_axi_req.bready),
-      .bid    (m_axi_rsp.bid),
-      .bresp  (m_axi_rsp.bresp),
-      .arvalid(m_axi_req.arvalid),
-      .arready(m_axi_rsp.arready),
-      .arid   (m_axi_req.arid),
-      .araddr (m_axi_req.araddr),
-      .arlen  (m_axi_req.arlen),
-      .rvalid (m_axi_rsp.rvalid),
-      .rready (m_axi_req.rready),
-      .rid    (m_axi_rsp.rid),
-      .rdata  (m_axi_rsp.rdata),
-      .rresp  (m_axi_rsp.rresp),
-      .rlast  (m_axi_rsp.rlast)
+  ptd_axi_mem_chk u_mem_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (m_axi_req),
+      .rsp  (m_axi_rsp)
   );
 
   ptd_axil_master u_axil (
