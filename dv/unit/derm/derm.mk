@@ -47,6 +47,9 @@ OUTPUT_TB := \
 	$(DERM_DIR)/ptd_derm_tb_wr.sv \
 	$(DERM_DIR)/ptd_output_tb.sv
 
+# Included by both testbench tops
+DERM_INC := $(DERM_DIR)/ptd_derm_tb_reset.svh
+
 # Run name, job list, seed, stall percent and memory latency range
 DERM_RUNS := \
 	directed:directed:1101:0:20:20 \
@@ -103,7 +106,7 @@ OUTPUT_RESET_MIN_RUNS := \
 # The memory models keep their bookkeeping in blocking variables, and their
 # package carries constants that only one of the two testbenches uses
 DERM_VFLAGS := --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM rtl/lint/ptd_lint.vlt \
-	--x-initial unique --x-assign unique --timescale 1ns/1ps -O2
+	--x-initial unique --x-assign unique --timescale 1ns/1ps -O2 -I$(DERM_DIR)
 
 DERM_SIM       := $(DERM_BUILD)/obj/Vptd_derm_tb
 DERM_MIN_SIM   := $(DERM_BUILD)/min_obj/Vptd_derm_tb
@@ -112,25 +115,25 @@ OUTPUT_MIN_SIM := $(DERM_BUILD)/output_min_obj/Vptd_output_tb
 
 .PHONY: test-derm
 
-$(DERM_SIM): $(DERM_RTL) $(DERM_TB)
+$(DERM_SIM): $(DERM_RTL) $(DERM_TB) $(DERM_INC)
 	@mkdir -p $(DERM_BUILD)
 	$(VERILATOR) $(DERM_VFLAGS) --top-module ptd_derm_tb -Mdir $(DERM_BUILD)/obj \
 		$(DERM_RTL) $(DERM_TB) > $(DERM_BUILD)/build.log 2>&1 || \
 		(cat $(DERM_BUILD)/build.log; exit 1)
 
-$(OUTPUT_SIM): $(OUTPUT_RTL) $(OUTPUT_TB)
+$(OUTPUT_SIM): $(OUTPUT_RTL) $(OUTPUT_TB) $(DERM_INC)
 	@mkdir -p $(DERM_BUILD)
 	$(VERILATOR) $(DERM_VFLAGS) --top-module ptd_output_tb -Mdir $(DERM_BUILD)/output_obj \
 		$(OUTPUT_RTL) $(OUTPUT_TB) > $(DERM_BUILD)/output_build.log 2>&1 || \
 		(cat $(DERM_BUILD)/output_build.log; exit 1)
 
-$(DERM_MIN_SIM): $(DERM_RTL) $(DERM_TB)
+$(DERM_MIN_SIM): $(DERM_RTL) $(DERM_TB) $(DERM_INC)
 	@mkdir -p $(DERM_BUILD)
 	$(VERILATOR) $(DERM_VFLAGS) -GHARQ_EN=0 --top-module ptd_derm_tb -Mdir $(DERM_BUILD)/min_obj \
 		$(DERM_RTL) $(DERM_TB) > $(DERM_BUILD)/min_build.log 2>&1 || \
 		(cat $(DERM_BUILD)/min_build.log; exit 1)
 
-$(OUTPUT_MIN_SIM): $(OUTPUT_RTL) $(OUTPUT_TB)
+$(OUTPUT_MIN_SIM): $(OUTPUT_RTL) $(OUTPUT_TB) $(DERM_INC)
 	@mkdir -p $(DERM_BUILD)
 	$(VERILATOR) $(DERM_VFLAGS) -GSOFT_OUT_EN=0 --top-module ptd_output_tb \
 		-Mdir $(DERM_BUILD)/output_min_obj $(OUTPUT_RTL) $(OUTPUT_TB) \

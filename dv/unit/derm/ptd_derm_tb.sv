@@ -581,31 +581,40 @@ module ptd_derm_tb
   // ===========================================================================
   // Reset under traffic
   // ===========================================================================
-  localparam int unsigned QUIET_AFTER_RESET = 16;
+  localparam string BENCH = "derm";
 
-  string reset_at;
-  string reset_beat;
-  int    reset_cycles;
-  int    reset_job;
-  int    reset_offset;
-  int    reset_hold;
+  `include "ptd_derm_tb_reset.svh"
 
-  // next beat opens a transfer
-  bit    in_first;
-  bit    harq_rd_first;
-  bit    harq_wr_first;
+  assign beat_taken = {
+    harq_wr.data_valid && harq_wr.data_ready,
+    harq_rd.data_valid && harq_rd.data_ready,
+    in_rd.data_valid && in_rd.data_ready
+  };
+  assign beat_last = {harq_wr.data_last, harq_rd.data_last, in_rd.data_last};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_first      <= 1'b1;
-      harq_rd_first <= 1'b1;
-      harq_wr_first <= 1'b1;
-    end else begin
-      if (in_rd.data_valid && in_rd.data_ready) in_first <= in_rd.data_last;
-      if (harq_rd.data_valid && harq_rd.data_ready) harq_rd_first <= harq_rd.data_last;
-      if (harq_wr.data_valid && harq_wr.data_ready) harq_wr_first <= harq_wr.data_last;
-    end
-  end
+  function automatic int point_index(input string name);
+    if (name == "input") return 0;
+    if (name == "harq_rd") return 1;
+    if (name == "harq_wr") return 2;
+    return -1;
+  endfunction
+
+  function automatic int point_jobs();
+    return jobs.size();
+  endfunction
+
+  function automatic bit eligible(input int index);
+    job_desc_t d;
+    d = jobs[index];
+    if (d.status != 0 || d.err != 0) return 1'b0;
+    if (reset_at == "harq_rd") return d.harq == 2;
+    if (reset_at == "harq_wr") return d.harq != 0;
+    return 1'b1;
+  endfunction
+
+  function automatic int point_beats(input int index);
+    return (((reset_at == "input") ? jobs[index].e : jobs[index].ncb) + 31) / 32;
+  endfunction
 
   function automatic string active_outputs();
     string names;
@@ -622,83 +631,6 @@ module ptd_derm_tb
     if (wb_note !== 1'b0) names = {names, " wb_note"};
     return names;
   endfunction
-
-  function automatic bit eligible(input job_desc_t d);
-    if (d.status != 0 || d.err != 0) return 1'b0;
-    if (reset_at == "harq_rd") return d.harq == 2;
-    if (reset_at == "harq_wr") return d.harq != 0;
-    return 1'b1;
-  endfunction
-
-  // Job, beat and hold of the reset point, all drawn from the seed
-  task automatic draw_point();
-    int candidates[$];
-    int beats;
-    for (int j = 0; j < jobs.size(); j++) begin
-      if (eligible(jobs[j])) candidates.push_back(j);
-    end
-    if (candidates.size() == 0) begin
-      $display("FAIL derm: no job of the list reaches reset point %s", reset_at);
-      $fatal(1);
-    end
-    reset_job = candidates[$urandom%candidates.size()];
-    beats = ((reset_at == "input") ? jobs[reset_job].e : jobs[reset_job].ncb) + 31;
-    beats = beats / 32;
-    reset_offset = $urandom % beats;
-    reset_hold = 16 + $urandom % 185;
-    if (reset_cycles <= 0) reset_cycles = 2 + $urandom % 11;
-  endtask
-
-  task automatic wait_point();
-    int beats;
-    beats = 0;
-    while (accepted <= reset_job) @(negedge clk);
-
-    // every ready of the bench held low
-    if (reset_at == "backpressure") begin
-      while (!(in_rd.data_valid && in_rd.data_ready)) @(negedge clk);
-      backpressure = 1'b1;
-      hold_ready   = 1'b1;
-      repeat (reset_hold) @(negedge clk);
-      return;
-    end
-
-    forever begin
-      bit taken;
-      bit first;
-      bit last;
-      @(negedge clk);
-      if (reset_at == "input") begin
-        taken = in_rd.data_valid && in_rd.data_ready;
-        first = in_first;
-        last  = in_rd.data_last;
-      end else if (reset_at == "harq_rd") begin
-        taken = harq_rd.data_valid && harq_rd.data_ready;
-        first = harq_rd_first;
-        last  = harq_rd.data_last;
-      end else begin
-        taken = harq_wr.data_valid && harq_wr.data_ready;
-        first = harq_wr_first;
-        last  = harq_wr.data_last;
-      end
-      if (taken) begin
-        if (reset_beat == "first" && first) return;
-        if (reset_beat == "last" && last) return;
-        if (reset_beat == "any" && beats == reset_offset) return;
-        beats++;
-      end
-    end
-  endtask
-
-  // Outputs are sampled 1 ns after a clock edge. In reset that is each rising
-  // edge, because a unit takes its synchronous reset on the first rising edge
-  // and may hold its outputs until then.
-  task automatic check_quiet(input string when);
-    string names;
-    #1;
-    names = active_outputs();
-    if (names != "") fail($sformatf("%s, asserted:%s", when, names));
-  endtask
 
   int abandoned;
   longint unsigned reset_cycle;
@@ -840,20 +772,8 @@ module ptd_derm_tb
       latency_max = value;
     end
     read_cases(path);
-    reset_at = "";
-    reset_beat = "any";
-    reset_cycles = 0;
-    void'($value$plusargs("reset_at=%s", reset_at));
-    void'($value$plusargs("reset_beat=%s", reset_beat));
-    void'($value$plusargs("reset_cycles=%d", reset_cycles));
-    if (reset_at != "") begin
-      if (reset_at != "input" && reset_at != "harq_rd" && reset_at != "harq_wr" &&
-          reset_at != "backpressure") begin
-        $display("FAIL derm: unknown reset point %s", reset_at);
-        $fatal(1);
-      end
-      draw_point();
-    end
+    read_reset_point();
+    if (reset_at != "") draw_point();
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
   end

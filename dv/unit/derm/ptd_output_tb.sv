@@ -326,31 +326,43 @@ module ptd_output_tb
   // ===========================================================================
   // Reset under traffic
   // ===========================================================================
-  localparam int unsigned QUIET_AFTER_RESET = 16;
+  localparam string BENCH = "output";
 
-  string reset_at;
-  string reset_beat;
-  int    reset_cycles;
-  int    reset_job;
-  int    reset_offset;
-  int    reset_hold;
+  `include "ptd_derm_tb_reset.svh"
 
-  // next beat opens a transfer
-  bit    hard_first;
-  bit    soft_first;
-  bit    stream_first;
+  assign beat_taken = {
+    soft_rd.valid && soft_rd.ready,
+    soft_wr.data_valid && soft_wr.data_ready,
+    hard_wr.data_valid && hard_wr.data_ready
+  };
+  assign beat_last = {soft_rd.last, soft_wr.data_last, hard_wr.data_last};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hard_first   <= 1'b1;
-      soft_first   <= 1'b1;
-      stream_first <= 1'b1;
-    end else begin
-      if (hard_wr.data_valid && hard_wr.data_ready) hard_first <= hard_wr.data_last;
-      if (soft_wr.data_valid && soft_wr.data_ready) soft_first <= soft_wr.data_last;
-      if (soft_rd.valid && soft_rd.ready) stream_first <= soft_rd.last;
-    end
-  end
+  function automatic int point_index(input string name);
+    if (name == "hard") return 0;
+    if (name == "soft") return 1;
+    if (name == "stream") return 2;
+    return -1;
+  endfunction
+
+  function automatic int point_jobs();
+    return JOBS;
+  endfunction
+
+  // The first two and the last two jobs are never a reset point
+  function automatic bit eligible(input int index);
+    out_job_t d;
+    d = jobs[index];
+    if (index < 2 || index >= JOBS - 2) return 1'b0;
+    if (d.token.status != ST_OK || d.fault != 0) return 1'b0;
+    if (reset_at == "soft" || reset_at == "stream") return d.token.soft_out;
+    return 1'b1;
+  endfunction
+
+  function automatic int point_beats(input int index);
+    int bytes;
+    bytes = (reset_at == "hard") ? int'(jobs[index].token.k) / 8 : int'(jobs[index].token.k);
+    return (bytes + 31) / 32;
+  endfunction
 
   function automatic string active_outputs();
     string names;
@@ -365,82 +377,6 @@ module ptd_output_tb
     if (set_release !== 1'b0) names = {names, " set_release"};
     return names;
   endfunction
-
-  function automatic bit eligible(input out_job_t d);
-    if (d.token.status != ST_OK || d.fault != 0) return 1'b0;
-    if (reset_at == "soft" || reset_at == "stream") return d.token.soft_out;
-    return 1'b1;
-  endfunction
-
-  // Job, beat and hold of the reset point, all drawn from the seed
-  task automatic draw_point();
-    int candidates[$];
-    int beats;
-    for (int j = 2; j < JOBS - 2; j++) begin
-      if (eligible(jobs[j])) candidates.push_back(j);
-    end
-    if (candidates.size() == 0) begin
-      $display("FAIL output: no job reaches reset point %s", reset_at);
-      $fatal(1);
-    end
-    reset_job = candidates[$urandom%candidates.size()];
-    beats = (reset_at == "hard") ? (int'(jobs[reset_job].token.k) / 8 + 31) / 32 :
-        (int'(jobs[reset_job].token.k) + 31) / 32;
-    reset_offset = $urandom % beats;
-    reset_hold = 16 + $urandom % 185;
-    if (reset_cycles <= 0) reset_cycles = 2 + $urandom % 11;
-  endtask
-
-  task automatic wait_point();
-    int beats;
-    beats = 0;
-    while (accepted <= reset_job) @(negedge clk);
-
-    // every ready of the bench held low
-    if (reset_at == "backpressure") begin
-      while (!(hard_wr.data_valid && hard_wr.data_ready)) @(negedge clk);
-      backpressure = 1'b1;
-      hold_ready   = 1'b1;
-      repeat (reset_hold) @(negedge clk);
-      return;
-    end
-
-    forever begin
-      bit taken;
-      bit first;
-      bit last;
-      @(negedge clk);
-      if (reset_at == "hard") begin
-        taken = hard_wr.data_valid && hard_wr.data_ready;
-        first = hard_first;
-        last  = hard_wr.data_last;
-      end else if (reset_at == "soft") begin
-        taken = soft_wr.data_valid && soft_wr.data_ready;
-        first = soft_first;
-        last  = soft_wr.data_last;
-      end else begin
-        taken = soft_rd.valid && soft_rd.ready;
-        first = stream_first;
-        last  = soft_rd.last;
-      end
-      if (taken) begin
-        if (reset_beat == "first" && first) return;
-        if (reset_beat == "last" && last) return;
-        if (reset_beat == "any" && beats == reset_offset) return;
-        beats++;
-      end
-    end
-  endtask
-
-  // Outputs are sampled 1 ns after a clock edge. In reset that is each rising
-  // edge, because a unit takes its synchronous reset on the first rising edge
-  // and may hold its outputs until then.
-  task automatic check_quiet(input string when);
-    string names;
-    #1;
-    names = active_outputs();
-    if (names != "") fail($sformatf("%s, asserted:%s", when, names));
-  endtask
 
   int abandoned;
   int checked_before;
@@ -588,18 +524,8 @@ module ptd_output_tb
     for (int j = 0; j < JOBS; j++) begin
       jobs[j] = make_job(j);
     end
-    reset_at = "";
-    reset_beat = "any";
-    reset_cycles = 0;
-    void'($value$plusargs("reset_at=%s", reset_at));
-    void'($value$plusargs("reset_beat=%s", reset_beat));
-    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    read_reset_point();
     if (reset_at != "") begin
-      if (reset_at != "hard" && reset_at != "soft" && reset_at != "stream" &&
-          reset_at != "backpressure") begin
-        $display("FAIL output: unknown reset point %s", reset_at);
-        $fatal(1);
-      end
       for (int j = JOBS; j < ALL_JOBS; j++) begin
         jobs[j] = make_job(j);
       end
