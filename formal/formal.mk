@@ -54,7 +54,8 @@ FORMAL_ENGINE_SRC := rtl/ptd_pkg.sv rtl/ptd_siso_pkg.sv rtl/ptd_siso_labels.sv r
                      $(FORMAL_DIR)/ptd_formal_siso_engine.sv
 FORMAL_MITER_SRC := $(shell grep -v '^\#' $(FORMAL_DIR)/ptd_formal_siso_array.f)
 
-FORMAL_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/ptd_lint.vlt $(FORMAL_DIR)/ptd_formal_lint.vlt
+FORMAL_LINT := $(VERILATOR) --lint-only -Wall -I$(FORMAL_DIR) rtl/lint/ptd_lint.vlt \
+               $(FORMAL_DIR)/ptd_formal_lint.vlt
 
 .PHONY: lint-formal
 lint-formal:
@@ -83,7 +84,7 @@ formal: $(addprefix $(FORMAL_BUILD)/,$(addsuffix .pass,$(FORMAL_RUNS)))
 # One run per task. Anything but PASS, including a timeout or an undecided
 # engine, fails the target. The summary line carries the mode and depth, and
 # a proof in prove mode holds at every depth.
-$(FORMAL_BUILD)/%.pass: $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.sby) \
+$(FORMAL_BUILD)/%.pass: $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.svh $(FORMAL_DIR)/*.sby) \
                         $(wildcard $(FORMAL_DIR)/../rtl/*.sv) \
                         $(FORMAL_DIR)/../syn/ptd_siso_array_flat.sv
 	@mkdir -p $(FORMAL_BUILD)

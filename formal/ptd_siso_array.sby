@@ -41,4 +41,5 @@ opt -full
 ../syn/ptd_siso_array_flat.sv
 ptd_siso_engine_stub.sv
 ptd_formal_calm.sv
+ptd_siso_array_ports.svh
 ptd_siso_array_formal.sv

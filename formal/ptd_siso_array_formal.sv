@@ -6,49 +6,7 @@ module ptd_siso_array_formal
   import ptd_pkg::*;
   import ptd_array_pkg::*;
 (
-    input logic clk,
-
-    // controller
-    input  logic                      half_job_switch,
-    input  logic                      half_half_start,
-    input  logic    [     HALF_W-1:0] half_half_index,
-    input  logic                      half_constituent,
-    input  logic                      half_hd_set,
-    input  logic    [WIN_COUNT_W-1:0] ctl_windows,
-    input  logic    [            1:0] ctl_memory,
-    input  logic    [     POLY_W-1:0] ctl_poly_fb,
-    input  logic    [     POLY_W-1:0] ctl_poly_ff,
-    input  logic    [            1:0] ctl_dec_shift,
-    input  logic                      ctl_ch_half,
-    input  k_t                        ctl_steps,
-    input  subwin_t                   ctl_subwins,
-    input  logic    [ PAIR_CNT_W-1:0] ctl_pairs,
-    input  logic    [    SCALE_W-1:0] ctl_scale,
-    input  logic                      ctl_abandon,
-    input  logic                      ctl_release_half,
-    output logic                      ctl_ready,
-    output logic                      ctl_done,
-    output logic    [    FLIPS_W-1:0] ctl_flips,
-
-    // channel store
-    input  logic [ CH_BANKS-1:0][CH_DATA_W-1:0] llr_data,
-    input  logic [TAIL_LLRS-1:0][ LLR_IN_W-1:0] llr_tail,
-    output logic                                llr_half,
-    output logic                                llr_release_half,
-    output logic [ CH_BANKS-1:0]                llr_re,
-    output logic [ CH_BANKS-1:0][ CH_ROW_W-1:0] llr_row,
-
-    // extrinsic store
-    input  logic                               ext_rd_valid,
-    input  logic       [LANES-1:0][   K_W-1:0] ext_rd_addr,
-    input  ext_entry_t [LANES-1:0]             ext_rd_entry,
-    output logic                               ext_rd_ready,
-    output logic       [LANES-1:0]             ext_wr_valid,
-    output logic       [LANES-1:0][   K_W-1:0] ext_wr_addr,
-    output ext_entry_t [LANES-1:0]             ext_wr_entry,
-    output logic       [LANES-1:0][SOFT_W-1:0] ext_wr_soft_llr,
-    input  logic                               ext_wr_ready,
-    input  logic                               ext_wr_idle
+    `include "ptd_siso_array_ports.svh"
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -71,8 +29,46 @@ module ptd_siso_array_formal
       .calm_cycles(calm_cycles)
   );
 
-  // The layout wrapper connects by name to the harness ports and rst_n
-  ptd_siso_array_flat dut (.*);
+  ptd_siso_array_flat dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .half_job_switch (half_job_switch),
+      .half_half_start (half_half_start),
+      .half_half_index (half_half_index),
+      .half_constituent(half_constituent),
+      .half_hd_set     (half_hd_set),
+      .ctl_windows     (ctl_windows),
+      .ctl_memory      (ctl_memory),
+      .ctl_poly_fb     (ctl_poly_fb),
+      .ctl_poly_ff     (ctl_poly_ff),
+      .ctl_dec_shift   (ctl_dec_shift),
+      .ctl_ch_half     (ctl_ch_half),
+      .ctl_steps       (ctl_steps),
+      .ctl_subwins     (ctl_subwins),
+      .ctl_pairs       (ctl_pairs),
+      .ctl_scale       (ctl_scale),
+      .ctl_abandon     (ctl_abandon),
+      .ctl_release_half(ctl_release_half),
+      .ctl_ready       (ctl_ready),
+      .ctl_done        (ctl_done),
+      .ctl_flips       (ctl_flips),
+      .llr_data        (llr_data),
+      .llr_tail        (llr_tail),
+      .llr_half        (llr_half),
+      .llr_release_half(llr_release_half),
+      .llr_re          (llr_re),
+      .llr_row         (llr_row),
+      .ext_rd_valid    (ext_rd_valid),
+      .ext_rd_addr     (ext_rd_addr),
+      .ext_rd_entry    (ext_rd_entry),
+      .ext_rd_ready    (ext_rd_ready),
+      .ext_wr_valid    (ext_wr_valid),
+      .ext_wr_addr     (ext_wr_addr),
+      .ext_wr_entry    (ext_wr_entry),
+      .ext_wr_soft_llr (ext_wr_soft_llr),
+      .ext_wr_ready    (ext_wr_ready),
+      .ext_wr_idle     (ext_wr_idle)
+  );
 
   // The controller switches jobs only while the array is idle, as
   // a_switch_idle of ptd_siso_array_chk checks in simulation
