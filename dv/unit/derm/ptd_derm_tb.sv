@@ -612,8 +612,8 @@ module ptd_derm_tb
     return 1'b1;
   endfunction
 
-  function automatic int point_beats(input int index);
-    return (((reset_at == "input") ? jobs[index].e : jobs[index].ncb) + 31) / 32;
+  function automatic int point_beats();
+    return (((reset_at == "input") ? jobs[reset_job].e : jobs[reset_job].ncb) + 31) / 32;
   endfunction
 
   function automatic string active_outputs();

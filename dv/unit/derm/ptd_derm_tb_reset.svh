@@ -5,13 +5,14 @@
 // Included in the body of a testbench, which must declare clk, rst_n,
 // accepted, hold_ready and the message name BENCH before it. The testbench
 // drives beat_taken and beat_last from its three streams and gives the
-// functions point_index, point_jobs, eligible, point_beats and
-// active_outputs. Backpressure starts on a beat of stream 0.
+// functions point_index, point_jobs, eligible, point_beats (of reset_job)
+// and active_outputs. Backpressure starts on a beat of stream 0.
 
   // ===========================================================================
   // Reset point
   // ===========================================================================
   localparam int unsigned POINT_STREAMS = 3;
+  localparam int unsigned STREAM_W = $clog2(POINT_STREAMS);
   localparam int unsigned QUIET_AFTER_RESET = 16;
 
   string reset_at;
@@ -61,14 +62,14 @@
       $fatal(1);
     end
     reset_job = candidates[$urandom%candidates.size()];
-    reset_offset = $urandom % point_beats(reset_job);
+    reset_offset = $urandom % point_beats();
     reset_hold = 16 + $urandom % 185;
     if (reset_cycles <= 0) reset_cycles = 2 + $urandom % 11;
   endtask
 
   task automatic wait_point();
-    int beats;
-    int stream;
+    int                  beats;
+    logic [STREAM_W-1:0] stream;
     beats = 0;
     while (accepted <= reset_job) @(negedge clk);
 
@@ -81,7 +82,7 @@
       return;
     end
 
-    stream = point_index(reset_at);
+    stream = STREAM_W'(point_index(reset_at));
     forever begin
       @(negedge clk);
       if (beat_taken[stream]) begin

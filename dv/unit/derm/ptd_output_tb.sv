@@ -358,9 +358,10 @@ module ptd_output_tb
     return 1'b1;
   endfunction
 
-  function automatic int point_beats(input int index);
+  function automatic int point_beats();
     int bytes;
-    bytes = (reset_at == "hard") ? int'(jobs[index].token.k) / 8 : int'(jobs[index].token.k);
+    bytes = int'(jobs[reset_job].token.k);
+    if (reset_at == "hard") bytes = bytes / 8;
     return (bytes + 31) / 32;
   endfunction
 
