@@ -589,6 +589,25 @@ SOAK_TABLE_KINDS  = ["qpp", "random", "random", "swapped_identity", "reverse", "
                      "duplicate", "range", "high_bit"]
 BAD_ADDRESS       = [{"in_addr": 48}, {"out_addr": 63}, {"table_addr": 50}]
 
+# Wide soak draws: field errors, tables and register events that the first
+# soak draws left out
+WIDE_TABLE_KINDS  = SOAK_TABLE_KINDS + ["one_bank", "bank_alternate", "bank_sweep"]
+WIDE_BAD_DECODE   = [
+    {"op": 2}, {"op": 0}, {"op": 15}, {"windows": 5}, {"windows": 15},
+    {"memory": 2, "poly_fb": 0xD}, {"memory": 3, "poly_fb": 0x5},
+    {"memory": 2, "poly_fb": 0x7, "poly_ff": 0xB}, {"f1": 0}, {"f2": 3},
+    {"punct_period": 33}, {"punct_period": 4, "punct_mask": 0xF0}, {"half_limit": 0},
+    {"crc_len": 8, "crc_poly": 0x19B}, {"crc_len": 0, "crc_poly": 1},
+    {"scale": [12] * 31 + [17]}, {"in_shift": -4},
+]
+WIDE_BAD_ENCODE   = [
+    {"op": 0}, {"op": 2}, {"k": 6152}, {"k": 32}, {"poly_fb": 0x6}, {"poly_ff": 0},
+    {"memory": 2, "poly_fb": 0xD}, {"f1": 0}, {"punct_period": 33},
+]
+WIDE_BAD_ADDRESS  = BAD_ADDRESS + [{"harq_addr": 55}, {"soft_addr": 48}, {"in_addr": 63}]
+CSR_EVENTS        = ["doorbell_again", "bad_doorbell", "ignored_setup", "bad_cpl_cons", "pause"]
+IGNORED_SETUP     = ["size", "base_lo", "base_hi", "cpl_size", "cpl_base_lo", "cpl_base_hi"]
+
 
 def window_edge_sizes():
     """(K, M) pairs whose window lies a few steps either side of a sub-window edge."""
@@ -619,6 +638,17 @@ def soak_settings(defn):
     draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
     drawn = dict(dec_ring_log2=draw(2, 4), enc_ring_log2=draw(2, 4), cpl_ring_log2=draw(2, 5),
                  coal_count=draw(0, 6), coal_timeout=[0, 0, 50, 400][draw(0, 3)], irq_mask=0xF)
+
+    # Wide settings take the smallest rings, completion rings past 4 KiB and
+    # thresholds the ring can never reach, from a stream of their own
+    if defn["soak"].get("wide_settings"):
+        wide = np.random.default_rng(seed_of(f"{defn.get('seed', defn['name'])}/soak/wide_rings"))
+        pick = lambda items: items[int(wide.integers(0, len(items)))]
+        drawn.update(dec_ring_log2=pick([1, 2, 3, 4, 5, 6]), enc_ring_log2=pick([1, 2, 3, 4, 5, 6]),
+                     cpl_ring_log2=pick([1, 2, 3, 5, 7, 8]),
+                     coal_count=pick([0, 1, 2, 5, 13, 40, 300]),
+                     coal_timeout=pick([0, 1, 7, 50, 400, 3000, 0xFFFFFF]),
+                     irq_mask=int(wide.integers(0, 16)))
     return {**drawn, **defn}
 
 
@@ -637,6 +667,18 @@ def soak_stream(defn, seed):
     option_share = params.get("option_share", 1.0)
     sizes = [k for k in QPP_SIZES if k <= k_max]
     edges = [pair for pair in WINDOW_EDGES if pair[0] <= k_max]
+    table_kinds = params.get("table_kinds", SOAK_TABLE_KINDS)
+    wide_bad = params.get("bad_fields") == "wide"
+    llr_share = params.get("llr_share", 0.0)
+    harq_random_share = params.get("harq_random_share", 0.0)
+    csr_share = params.get("csr_share", 0.0)
+    drain_csr = params.get("drain_csr", 0.0)
+    move_share = params.get("move_share", 0.0)
+    cpl_size = 1 << defn["cpl_ring_log2"]
+
+    # Half of the streams with moves keep descriptor reads clean until their
+    # first completion ring move, which may not follow a failed one
+    cpl_move_due = bool(move_share) and chance(0.5)
 
     def block_size():
         roll = rng.random()
@@ -691,6 +733,8 @@ def soak_stream(defn, seed):
 
     def fault(spec, kinds):
         kind = pick(kinds)
+        if kind == "desc" and cpl_move_due:
+            kind = "in"
         entry = {"on": kind, "resp": pick(["SLVERR", "DECERR"]), "at": round(float(rng.random()), 3)}
         if kind == "desc":
             entry["beat"] = draw(0, 3)
@@ -700,6 +744,7 @@ def soak_stream(defn, seed):
     processes = []
     queued = {"dec": 0, "enc": 0}
     cpl_fault = params.get("cpl_fault", 0.0)
+    cpl_faults = params.get("cpl_faults", 1)
     while len(specs) < params["jobs"]:
         number = len(specs)
         ring = "enc" if chance(params.get("enc_share", 0.35 if build["encoder"] else 0.15)) else "dec"
@@ -738,13 +783,19 @@ def soak_stream(defn, seed):
                 decoder_settings(spec)
                 spec["harq_mode"] = pick([0, 0, 1, 2])
             if chance(params.get("table_share", 0.25)):
-                spec["table"] = pick(SOAK_TABLE_KINDS)
+                spec["table"] = pick(table_kinds)
+                if spec["table"] == "one_bank" and not one_bank_fits(spec):
+                    spec["table"] = "bank_sweep"
             if ring == "dec" and spec["harq_mode"] and "table" not in spec and chance(0.5):
                 spec["harq_buffer"] = f"process{number}"
                 processes.append({"first": spec, "buffer": spec["harq_buffer"], "rv": 0,
                                   "left": draw(1, 4)})
                 if spec["harq_mode"] == 1:
                     spec["k0"] = rv_start(spec["k"], spec["memory"], 0)
+            if harq_random_share and ring == "dec" and spec["harq_mode"] == 2 and chance(harq_random_share):
+                spec["harq_init"] = "random"
+        if llr_share and ring == "dec" and chance(llr_share):
+            spec["llrs"] = pick(["zero", "extreme"])
 
         # Builds without options run mostly jobs that need none
         if not chance(option_share) and process is None and "harq_buffer" not in spec:
@@ -756,7 +807,9 @@ def soak_stream(defn, seed):
         # Parameter errors and DMA errors, one kind per job
         if chance(params.get("bad_share", 0.1)):
             if chance(0.15):
-                spec["addr_high"] = dict(pick(BAD_ADDRESS))
+                spec["addr_high"] = dict(pick(WIDE_BAD_ADDRESS if wide_bad else BAD_ADDRESS))
+            elif wide_bad and chance(0.5):
+                spec["override"] = wide_override(spec, ring, pick)
             else:
                 spec["override"] = dict(pick(BAD_ENCODE if ring == "enc" else BAD_DECODE)[1])
         elif chance(params.get("fault_share", 0.15)):
@@ -773,10 +826,12 @@ def soak_stream(defn, seed):
                 kinds.append("soft")
             fault(spec, kinds)
         if cpl_fault and chance(cpl_fault):
-            record = draw(0, (1 << defn["cpl_ring_log2"]) - 1)
+            record = draw(0, cpl_size - 1)
             spec.setdefault("faults", []).append({"on": "cpl", "record": record,
                                                   "resp": pick(["SLVERR", "DECERR"])})
-            cpl_fault = 0.0
+            cpl_faults -= 1
+            if cpl_faults == 0:
+                cpl_fault = 0.0
 
         if chance(params.get("noise_share", 0.1)):
             spec["noise"] = pick([["reserved"], ["unused"], ["reserved", "unused"]])
@@ -786,33 +841,122 @@ def soak_stream(defn, seed):
             first.setdefault("out_buffer", f"out{number}")
             spec["out_buffer"] = first["out_buffer"]
 
+        # Register writes while the jobs run
+        if csr_share and chance(csr_share):
+            spec["csr"] = csr_event(pick, draw, ring, room, cpl_size)
+
         # A drain before the ring would hold more than it may
         if drain and specs and (queued[ring] == room[ring] or chance(params.get("drain_share", 0.05))):
             specs[-1]["wait_after"] = True
+            if drain_csr and chance(drain_csr):
+                specs[-1]["drain_writes"] = drain_writes(rng, pick)
+
+            # A move needs STATUS.BUSY known to the testbench, which a failed
+            # descriptor read takes away for the completion ring
+            if move_share and chance(move_share):
+                target = "cpl" if cpl_move_due else pick(["dec", "enc", "cpl"])
+                cpl_move_due = False
+                if target == "cpl" and any(entry["on"] == "desc" for earlier in specs
+                                           for entry in earlier.get("faults", [])):
+                    target = pick(["dec", "enc"])
+                log2 = pick([1, 2, 3, 5, 7, 8] if target == "cpl" else [1, 2, 3, 4, 5, 6])
+                specs[-1]["move"] = {"ring": target, "log2": log2}
+                if target == "cpl":
+                    cpl_size = 1 << log2
+                else:
+                    room[target] = (1 << log2) - 1
             queued = {"dec": 0, "enc": 0}
         queued[ring] += 1
         specs.append(spec)
 
     # An error range stays on its slot, so a failed descriptor read is only
     # placed on the last job that a slot holds, to keep the later jobs useful
-    last_in_slot = {}
-    position = {"dec": 0, "enc": 0}
+    keys = slot_keys(specs, defn)
+    last_in_slot = {key: number for number, key in enumerate(keys)}
     for number, spec in enumerate(specs):
-        slot = position[spec["ring"]] % (room[spec["ring"]] + 1)
-        last_in_slot[(spec["ring"], slot)] = number
-        position[spec["ring"]] += 1
-    position = {"dec": 0, "enc": 0}
-    for number, spec in enumerate(specs):
-        slot = position[spec["ring"]] % (room[spec["ring"]] + 1)
-        position[spec["ring"]] += 1
         for entry in spec.get("faults", []):
-            if entry["on"] == "desc" and last_in_slot[(spec["ring"], slot)] != number:
+            if entry["on"] == "desc" and last_in_slot[keys[number]] != number:
                 entry["on"] = "in"
                 entry.pop("beat")
     return specs
 
 
-def soak_plusargs(name, abandoned=None, interleave=True, input_point=False):
+def slot_keys(specs, defn):
+    """Ring, ring layout and slot of each job, the layout changing at each move."""
+    log2 = {"dec": defn["dec_ring_log2"], "enc": defn["enc_ring_log2"]}
+    layout = {"dec": 0, "enc": 0}
+    position = {"dec": 0, "enc": 0}
+    keys = []
+    for spec in specs:
+        ring = spec.get("ring", "dec")
+        keys.append((ring, layout[ring], position[ring] % (1 << log2[ring])))
+        position[ring] += 1
+        move = spec.get("move")
+        if move and move["ring"] in log2:
+            log2[move["ring"]] = move["log2"]
+            layout[move["ring"]] += 1
+            position[move["ring"]] = 0
+    return keys
+
+
+def one_bank_fits(spec):
+    """The one-bank table fills every step only where M divides K/M."""
+    windows = resolve_windows(spec["k"], spec.get("windows", 0))
+    return (spec["k"] // windows) % windows == 0
+
+
+def wide_override(spec, ring, pick):
+    """A field error of the wide draw, fixed or sized to the job."""
+    k, m = spec["k"], spec["memory"]
+    ncb = ratematch.ncb_of(k, m)
+    sized = [{"k0": ncb}, {"k0": 0x7FFF}, {"e": 5 * k + 1}, {"e": -(-20 * k // 19) - 1}]
+    if ring == "enc":
+        listed = WIDE_BAD_ENCODE + sized
+    else:
+        listed = WIDE_BAD_DECODE + sized + [{"min_half": spec["half_limit"] + 1}]
+        if k % 16 == 8:
+            listed.append({"windows": 8})
+    return dict(pick(listed))
+
+
+def csr_event(pick, draw, ring, room, cpl_size):
+    """One register write during traffic that the block must ignore or take without effect."""
+    kind = pick(CSR_EVENTS)
+    size = room[ring] + 1
+    if kind == "bad_doorbell":
+        return {"kind": kind, "ring": ring, "value": pick([size, size + 1, 0xFFFF, draw(size, 0xFFFF)])}
+    if kind == "ignored_setup":
+        reg = pick(IGNORED_SETUP)
+        if reg in ("size", "cpl_size"):
+            current = (size if reg == "size" else cpl_size).bit_length() - 1
+            value = pick([v for v in range(16) if v != current])
+        elif reg in ("base_lo", "cpl_base_lo"):
+            value = draw(0, 0xFFFFFFFF)
+        else:
+            value = draw(1, 0xFFFF)
+        return {"kind": kind, "ring": ring, "reg": reg, "value": value}
+    if kind == "bad_cpl_cons":
+        return {"kind": kind, "value": draw(cpl_size, 0xFFFF)}
+    if kind == "pause":
+        return {"kind": kind, "ring": pick(["dec", "enc"]), "jobs": draw(1, 4)}
+    return {"kind": kind, "ring": ring}
+
+
+def drain_writes(rng, pick):
+    """New coalescing settings and a consumer index past CPL_PROD, written on an empty ring."""
+    writes = {}
+    if rng.random() < 0.6:
+        writes["coal_count"] = pick([0, 1, 2, 3, 7, 40])
+    if rng.random() < 0.6:
+        writes["coal_timeout"] = pick([0, 1, 20, 150, 1000, 0xFFFFFF])
+    if rng.random() < 0.4:
+        writes["irq_mask"] = int(rng.integers(0, 16))
+    if rng.random() < 0.5:
+        writes["cons_ahead"] = 1
+    return writes
+
+
+def soak_plusargs(name, abandoned=None, interleave=True, input_point=False, wide=False):
     """Memory timing, polling and interrupt settings of a soak run, drawn from its name."""
     rng = np.random.default_rng(seed_of(f"{name}/soak/bus"))
     draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
@@ -820,7 +964,15 @@ def soak_plusargs(name, abandoned=None, interleave=True, input_point=False):
     args = ["+check_irq", f"+poll_gap={pick([10, 40, 150, 400])}"]
     for channel in ("rd", "wr"):
         low = pick([1, 5, 20, 100, 200])
-        args += [f"+axi_{channel}_lat={low}", f"+axi_{channel}_lat_max={low + pick([0, 40, 300, 1000])}"]
+        high = low + pick([0, 40, 300, 1000])
+
+        # Wide runs also take slow memories and slow register accesses, from
+        # a stream of their own so the other draws stay as they were
+        if wide:
+            slow = np.random.default_rng(seed_of(f"{name}/soak/slow/{channel}"))
+            low = [1, 5, 20, 200, 600, 1500][int(slow.integers(0, 6))]
+            high = low + [0, 40, 300, 1000, 3000][int(slow.integers(0, 5))]
+        args += [f"+axi_{channel}_lat={low}", f"+axi_{channel}_lat_max={high}"]
     args += [f"+axi_ready_pct={pick([100, 90, 70, 50, 30, 15])}", f"+axi_gap_pct={pick([0, 10, 30, 50])}"]
     if draw(0, 3) == 0:
         args.append("+axi_reorder=0")
@@ -841,10 +993,13 @@ def soak_plusargs(name, abandoned=None, interleave=True, input_point=False):
         else:
             args += ["+reset_at=rd_beats", "+reset_id=1", f"+reset_nth={draw(1, 2)}"]
         args.append(f"+reset_delay={pick([0, 30, 400, 2000])}")
+    if wide:
+        slow = np.random.default_rng(seed_of(f"{name}/soak/slow/axil"))
+        args.append(f"+axil_gap={[0, 3, 12, 60][int(slow.integers(0, 4))]}")
     return args
 
 
-def soak_definition(name, build="default"):
+def soak_definition(name, build="default", wide=False):
     """Case definition of a soak seed, with a reset in about one seed of six."""
     rng = np.random.default_rng(seed_of(f"{name}/soak/shape"))
     options = build == "default"
@@ -855,6 +1010,18 @@ def soak_definition(name, build="default"):
                      "option_share": 1.0 if options else 0.2}}
     if rng.random() < 0.3:
         defn["doorbell"] = "once"
+
+    # The wide draw adds register events, wider settings and the rarer job
+    # kinds. It has a stream of its own, so the draws above stay as they were.
+    if wide:
+        extra = np.random.default_rng(seed_of(f"{name}/soak/wide"))
+        defn["soak"].update(wide_settings=True, bad_fields="wide", table_kinds=WIDE_TABLE_KINDS,
+                            llr_share=0.08, harq_random_share=0.3, cpl_fault=0.03,
+                            cpl_faults=int(extra.integers(1, 4)), csr_share=0.12, drain_csr=0.5,
+                            move_share=0.15)
+        defn["notes"].append("Wide draw: register events during traffic and wider settings.")
+        if extra.random() < 0.25:
+            defn["layout"] = "packed"
     abandoned = None
     if rng.random() < 1 / 6:
         abandoned = {"name": f"{name}_abandoned", "seed": f"{name}/abandoned", "build": defn["build"],
@@ -904,33 +1071,64 @@ def generate(definition, outdir):
 
     # A new descriptor in a reused slot is loaded by the set-up, which is safe
     # only once a WAIT has drained the job that held the slot before
+    # A move after a drain gives a ring a new layout (base and size) whose
+    # slots start again at index 0
     jobs = []
     per_ring = {job.RING_DEC: [], job.RING_ENC: []}
+    in_layout = {job.RING_DEC: [], job.RING_ENC: []}
+    layouts = {job.RING_DEC: [sizes[job.RING_DEC]], job.RING_ENC: [sizes[job.RING_ENC]], "cpl": [cpl_log2]}
     drained = -1
     for n, spec in enumerate(specs):
         ring = ring_of[n]
-        position = len(per_ring[ring])
+        size = 1 << layouts[ring][-1]
+        position = len(in_layout[ring])
         if spec.get("again"):
-            earlier = per_ring[ring][position - (1 << sizes[ring])]
+            earlier = in_layout[ring][position - size]
             info = dict(earlier, number=n, spec=spec, faults=[], again=True)
         else:
-            refill = position >= 1 << sizes[ring]
-            if refill and per_ring[ring][position - (1 << sizes[ring])]["number"] > drained:
+            refill = position >= size
+            if refill and in_layout[ring][position - size]["number"] > drained:
                 raise ValueError(f"job {n} needs a new descriptor in a slot still in use")
             info = build_job(case, spec, n)
             info["refill"] = refill
         if spec.get("wait_after"):
             drained = n
-        info["index"] = position % (1 << sizes[ring])
+        info["index"] = position % size
+        info["layout"] = len(layouts[ring]) - 1
+        info["cpl_layout"] = len(layouts["cpl"]) - 1
         jobs.append(info)
         per_ring[ring].append(info)
+        in_layout[ring].append(info)
+        move = spec.get("move")
+        if move:
+            if not spec.get("wait_after"):
+                raise ValueError(f"job {n} moves a ring without a drain")
+            target = "cpl" if move["ring"] == "cpl" else ring_code(move["ring"])
+            layouts[target].append(move["log2"])
+            if target != "cpl":
+                in_layout[target] = []
 
     bases = {ring: case.alloc.take(job.DESC_BYTES << sizes[ring], 128) for ring in sizes}
     cpl_base = case.alloc.take(job.CPL_BYTES << cpl_log2, 32)
+    layout_bases = {(ring, 0): bases[ring] for ring in sizes}
+    layout_bases[("cpl", 0)] = cpl_base
+    for target, listed in layouts.items():
+        for number, log2 in enumerate(listed[1:], start=1):
+            size, align = (job.CPL_BYTES, 32) if target == "cpl" else (job.DESC_BYTES, 128)
+            layout_bases[(target, number)] = case.alloc.take(size << log2, align)
     for info in jobs:
-        info["slot"] = bases[info["ring"]] + job.DESC_BYTES * info["index"]
+        info["slot"] = layout_bases[(info["ring"], info["layout"])] + job.DESC_BYTES * info["index"]
         if not info.get("again") and not info.get("refill"):
             case.load(info["slot"], job.pack_descriptor(info["fields"]))
+
+    # The set-up writes each move with the base and size of the next layout
+    count = {job.RING_DEC: 0, job.RING_ENC: 0, "cpl": 0}
+    for info in jobs:
+        move = info["spec"].get("move")
+        if move:
+            target = "cpl" if move["ring"] == "cpl" else ring_code(move["ring"])
+            count[target] += 1
+            info["move_to"] = (target, layout_bases[(target, count[target])], move["log2"])
 
     # injected errors
     errors = []
@@ -943,7 +1141,7 @@ def generate(definition, outdir):
             elif fault["on"] == "desc":
                 lo, hi, kind = info["slot"], info["slot"] + job.DESC_BYTES, "ERR_RD"
             elif fault["on"] == "cpl":
-                slot = cpl_base + job.CPL_BYTES * fault["record"]
+                slot = layout_bases[("cpl", info["cpl_layout"])] + job.CPL_BYTES * fault["record"]
                 lo, hi, kind = slot, slot + job.CPL_BYTES, "ERR_WR"
             else:
                 lo, hi = fault_range(info, fault)
@@ -1099,6 +1297,8 @@ def write_setup(path, case, jobs, sizes, bases, cpl_log2, cpl_base, errors):
               "# doorbells"]
     produced = {job.RING_DEC: 0, job.RING_ENC: 0}
     written = dict(produced)
+    sizes = dict(sizes)
+    cpl_start = 0
 
     def doorbells():
         for ring in (job.RING_DEC, job.RING_ENC):
@@ -1106,7 +1306,21 @@ def write_setup(path, case, jobs, sizes, bases, cpl_log2, cpl_base, errors):
                 lines.append(f"W {RING_REGS[ring][4]:03x} {produced[ring] % (1 << sizes[ring]):08x}")
                 written[ring] = produced[ring]
 
+    # A paused ring is enabled again before any other register event, after
+    # the jobs its pause covers and before every WAIT
+    paused = {}
+
+    def resume(force=False):
+        for ring in list(paused):
+            paused[ring] -= 1
+            if force or paused[ring] <= 0:
+                lines.append(f"W {RING_REGS[ring][3]:03x} 00000001")
+                del paused[ring]
+
     for submitted, info in enumerate(jobs, start=1):
+        spec = info["spec"]
+        event = spec.get("csr")
+        resume(force=bool(event))
         if info.get("refill"):
             lines.append(f"LOAD desc_{info['number']}.hex")
         for kind, lo, hi, resp in info.get("late_errors", []):
@@ -1114,15 +1328,88 @@ def write_setup(path, case, jobs, sizes, bases, cpl_log2, cpl_base, errors):
         produced[info["ring"]] += 1
         if defn.get("doorbell", "each") == "each":
             doorbells()
-        if info["spec"].get("wait_after"):
+        if event:
+            lines += csr_lines(event, written, sizes, cpl_log2)
+            if event["kind"] == "pause":
+                paused[ring_code(event["ring"])] = event.get("jobs", 1)
+        if spec.get("wait_after"):
+            resume(force=True)
             doorbells()
-            lines += [f"WAIT {submitted}", f"W {REG_CPL_CONS:03x} {submitted % (1 << cpl_log2):08x}"]
+            records = submitted - cpl_start
+            lines += [f"WAIT {submitted}", f"W {REG_CPL_CONS:03x} {records % (1 << cpl_log2):08x}"]
+            lines += drain_lines(spec.get("drain_writes", {}), records, cpl_log2)
+        if "move_to" in info:
+            target, base, log2 = info["move_to"]
+            lines += move_lines(target, base, log2)
+            if target == "cpl":
+                cpl_log2, cpl_start = log2, submitted
+            else:
+                sizes[target] = log2
+                produced[target] = written[target] = 0
+    resume(force=True)
     doorbells()
     if not jobs[-1]["spec"].get("wait_after"):
         lines += ["# drain", f"WAIT {len(jobs)}",
-                  f"W {REG_CPL_CONS:03x} {len(jobs) % (1 << cpl_log2):08x}"]
+                  f"W {REG_CPL_CONS:03x} {(len(jobs) - cpl_start) % (1 << cpl_log2):08x}"]
     with open(path, "w") as out:
         out.write("\n".join(lines) + "\n")
+
+
+def ring_code(name):
+    return job.RING_ENC if name == "enc" else job.RING_DEC
+
+
+def csr_lines(event, written, sizes, cpl_log2):
+    """Set-up lines of one register event during traffic."""
+    kind = event["kind"]
+    ring = ring_code(event.get("ring", "dec"))
+    base_lo, base_hi, size, ctrl, prod = RING_REGS[ring]
+    lines = [f"# register event {kind}"]
+    if kind == "doorbell_again":
+        lines.append(f"W {prod:03x} {written[ring] % (1 << sizes[ring]):08x}")
+    elif kind == "bad_doorbell":
+        # BAD_DB is cleared with ENABLE kept set
+        lines += [f"W {prod:03x} {event['value']:08x}", f"W {ctrl:03x} 00000101"]
+    elif kind == "ignored_setup":
+        offsets = {"size": size, "base_lo": base_lo, "base_hi": base_hi, "cpl_size": REG_CPL_SIZE,
+                   "cpl_base_lo": REG_CPL_BASE_LO, "cpl_base_hi": REG_CPL_BASE_HI}
+        lines.append(f"W {offsets[event['reg']]:03x} {event['value']:08x}")
+    elif kind == "bad_cpl_cons":
+        lines.append(f"W {REG_CPL_CONS:03x} {event['value']:08x}")
+    elif kind == "pause":
+        lines.append(f"W {ctrl:03x} 00000000")
+    else:
+        raise ValueError(f"unknown register event {kind}")
+    return lines
+
+
+def move_lines(target, base, log2):
+    """A ring moved on a drained block, with its rings disabled while the new layout is written."""
+    if target == "cpl":
+        offsets = (REG_CPL_BASE_LO, REG_CPL_BASE_HI, REG_CPL_SIZE)
+        controls = [RING_REGS[job.RING_DEC][3], RING_REGS[job.RING_ENC][3]]
+    else:
+        offsets = RING_REGS[target][:3]
+        controls = [RING_REGS[target][3]]
+    lines = [f"# move of the {'completion' if target == 'cpl' else 'descriptor'} ring"]
+    lines += [f"W {ctrl:03x} 00000000" for ctrl in controls]
+    lines += [f"W {offsets[0]:03x} {base & 0xFFFFFFFF:08x}", f"W {offsets[1]:03x} {base >> 32:08x}",
+              f"W {offsets[2]:03x} {log2:08x}"]
+    lines += [f"W {ctrl:03x} 00000001" for ctrl in controls]
+    return lines
+
+
+def drain_lines(writes, submitted, cpl_log2):
+    """Coalescing writes and an ignored consumer index on the empty completion ring."""
+    lines = []
+    for name, offset in (("coal_count", REG_COAL_COUNT), ("coal_timeout", REG_COAL_TIMEOUT),
+                         ("irq_mask", REG_IRQ_MASK)):
+        if name in writes:
+            lines.append(f"W {offset:03x} {writes[name]:08x}")
+    if writes.get("cons_ahead"):
+        ahead = (submitted + writes["cons_ahead"]) % (1 << cpl_log2)
+        lines.append(f"W {REG_CPL_CONS:03x} {ahead:08x}")
+    return lines
 
 
 STATUS_NAMES = ["OK", "BAD_FIELD", "UNSUPPORTED", "BAD_TABLE", "DMA_ERR", "FETCH_ERR"]
@@ -1152,7 +1439,12 @@ def write_info(path, case, jobs, sizes, cpl_log2):
             f"{d['ilv_mode']:<3} {d['e']:<5} {d['k0']:<5} {d.get('harq_mode', 0):<4} "
             f"{d.get('soft_out', 0):<4} {d.get('half_limit', 0):<4} {d.get('crc_len', 0):<4} "
             f"{STATUS_NAMES[r.status]:<11} {r.detail:02x}     {r.half_used:<4} {r.stop_reason:<4} {r.flips}")
-    notes = defn.get("notes", [])
+    notes = list(defn.get("notes", []))
+    for info in jobs:
+        if "move_to" in info:
+            target, base, log2 = info["move_to"]
+            name = "completion" if target == "cpl" else ("decode" if target == job.RING_DEC else "encode")
+            notes.append(f"After job {info['number']} the {name} ring moves to {base:012x}, 2^{log2} entries.")
     if notes:
         lines += [""] + notes
     with open(path, "w") as out:
@@ -1170,9 +1462,11 @@ def main():
     parser.add_argument("--soak", action="store_true",
                         help="draw a soak case and its plusargs (plusargs.txt) from the seed name")
     parser.add_argument("--build", choices=("default", "minimal"), default="default")
+    parser.add_argument("--wide", action="store_true",
+                        help="with --soak, also draw register events and wider settings")
     args = parser.parse_args()
     if args.soak:
-        definition, abandoned = soak_definition(args.definition, args.build)
+        definition, abandoned = soak_definition(args.definition, args.build, args.wide)
         reset_dir = None
         input_point = False
         if abandoned:
@@ -1192,7 +1486,7 @@ def main():
         with open(os.path.join(args.outdir, "plusargs.txt"), "w") as out:
             # The build without options overlaps too few reads to interleave
             plusargs = soak_plusargs(args.definition, reset_dir, interleave=args.build == "default",
-                                     input_point=input_point)
+                                     input_point=input_point, wide=args.wide)
             out.write(" ".join(plusargs) + "\n")
         return
     with open(args.definition) as src:

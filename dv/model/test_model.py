@@ -722,6 +722,57 @@ def test_soak_streams():
             raise AssertionError("slot reused before a drain")
 
 
+def test_wide_soak_streams():
+    import tempfile
+
+    import gen_case
+
+    seen = set()
+    for name in ("selftest_wide_a", "selftest_wide_d", "selftest_wide_f", "selftest_wide_g"):
+        definition, _ = gen_case.soak_definition(name, wide=True)
+        definition["soak"].update(k_max=256, csr_share=0.3, move_share=0.6)
+        with tempfile.TemporaryDirectory() as outdir:
+            case, jobs = gen_case.generate(definition, outdir)
+            with open(os.path.join(outdir, "setup.txt")) as src:
+                setup = [line.split() for line in src if not line.startswith("#")]
+
+        # no ring layout holds more than size - 1 descriptors between drains,
+        # and each job's index lies in the layout it was placed in
+        log2 = {job.RING_DEC: case.defn["dec_ring_log2"], job.RING_ENC: case.defn["enc_ring_log2"]}
+        queued = {job.RING_DEC: 0, job.RING_ENC: 0}
+        for info in jobs:
+            queued[info["ring"]] += 1
+            assert queued[info["ring"]] < 1 << log2[info["ring"]], (name, info["number"])
+            assert info["index"] < 1 << log2[info["ring"]], (name, info["number"])
+            if info["spec"].get("wait_after"):
+                queued = {job.RING_DEC: 0, job.RING_ENC: 0}
+            move = info["spec"].get("move")
+            if move:
+                assert info["spec"].get("wait_after"), (name, info["number"])
+                seen.add(("move", move["ring"]))
+                if move["ring"] != "cpl":
+                    log2[gen_case.ring_code(move["ring"])] = move["log2"]
+            if "csr" in info["spec"]:
+                seen.add(("csr", info["spec"]["csr"]["kind"]))
+
+        # every register write stays in the register map and the rings are
+        # enabled again after each pause and move
+        enables = {}
+        for line in setup:
+            if line[0] == "W":
+                offset, value = int(line[1], 16), int(line[2], 16)
+                assert offset % 4 == 0 and offset <= 0x094, (name, line)
+                if offset in (0x02C, 0x04C):
+                    enables[offset] = value & 1
+            if line[0] == "WAIT":
+                assert all(enables.values()), (name, line)
+        assert all(enables.values()), name
+    for kind in gen_case.CSR_EVENTS:
+        assert ("csr", kind) in seen, kind
+    for ring in ("dec", "enc", "cpl"):
+        assert ("move", ring) in seen, ring
+
+
 def main():
     tests = [(name, fn) for name, fn in globals().items() if name.startswith("test_") and callable(fn)]
     for name, fn in tests:

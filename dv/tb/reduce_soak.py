@@ -76,9 +76,14 @@ def main():
         while start < len(jobs) and len(jobs) > 1:
             candidate = jobs[:start] + jobs[start + size:]
 
-            # Drains of deleted jobs move to the job before them
-            if start > 0 and any(job.get("wait_after") for job in jobs[start:start + size]):
+            # Drains of deleted jobs move to the job before them, and so does
+            # the last ring move among them
+            deleted = jobs[start:start + size]
+            if start > 0 and any(job.get("wait_after") for job in deleted):
                 candidate[start - 1] = dict(candidate[start - 1], wait_after=True)
+            moves = [job["move"] for job in deleted if "move" in job]
+            if start > 0 and moves and "move" not in candidate[start - 1]:
+                candidate[start - 1] = dict(candidate[start - 1], move=moves[-1])
             if candidate and trial.fails(candidate):
                 jobs = candidate
             else:

@@ -3,13 +3,15 @@
 # run_soak.sh : soak seeds on one build, one run at a time
 # =============================================================================
 # Usage: run_soak.sh COUNT FIRST BUILD CONFIG. Seeds are named soak_NNNN from
-# FIRST on, or SOAK_PREFIX_NNNN.
+# FIRST on, or SOAK_PREFIX_NNNN. SOAK_WIDE=1 adds the wide draw.
 set -u
 count=$1
 first=$2
 build=$3
 cfg=$4
 prefix=${SOAK_PREFIX:-soak}
+wide=
+[ "${SOAK_WIDE:-0}" = 0 ] || wide=1
 bin=$build/tb_$cfg/Vptd_tb_top
 out=$build/soak_$cfg
 mkdir -p "$out"
@@ -27,7 +29,8 @@ for ((n = first; n < first + count; n++)); do
   rm -rf "$dir"
 
   # Case and plusargs
-  if ! ${PYTHON:-python3} -B dv/model/gen_case.py --soak --build "$cfg" "$name" "$dir" > "$log" 2>&1; then
+  if ! ${PYTHON:-python3} -B dv/model/gen_case.py --soak ${wide:+--wide} --build "$cfg" "$name" "$dir" \
+    > "$log" 2>&1; then
     echo "FAIL $name: case generation, $(tail -n 1 "$log")"
     fail=$((fail + 1))
     continue
