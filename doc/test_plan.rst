@@ -841,7 +841,28 @@ Variable          Default    Meaning
 ``SOAK_BUILD``    default    ``default`` or ``minimal``
 ``SOAK_PREFIX``   soak       Seed name prefix (environment)
 ``SOAK_TIMEOUT``  3600       Time limit of one run in seconds (environment)
+``SOAK_WIDE``     0          1 adds the wide draw (environment)
 ================  =========  ===================================================
+
+The wide draw (``gen_case.py --soak --wide``, ``dv/model/README.rst``,
+section 3.2) adds what the first draw never submits. Between doorbells the
+set-up writes a producer index again with its own value, writes one of the
+ring size or more and clears BAD_DB, writes BASE or SIZE of a ring while the
+rings are enabled, writes a CPL_CONS outside the completion ring, or clears
+ENABLE of a ring for one to four jobs. At drains it writes new COAL_COUNT,
+COAL_TIMEOUT and IRQ_MASK values and a CPL_CONS past CPL_PROD, and it moves a
+descriptor ring or the completion ring to a new base and size. Descriptor
+rings hold 2 to 64 entries and the completion ring 2 to 256 records. The
+field errors include OP on the decode ring, odd window lengths, the last
+SCALE byte and the HARQ and soft-output addresses, and the tables include
+``one_bank`` and ``bank_alternate``. Some decode jobs take all-zero or
+extreme LLRs, some combining buffers start from noise, up to three record
+writes fail, one seed in four packs the encoder buffers back to back, memory
+latencies reach 4,500 cycles and AXI4-Lite accesses get gaps of up to 60
+cycles. The ignored writes are checked by their effect only, through the
+records and the checked memory, and under ``+irq_ref`` through the interrupt
+reference. The testbench does not read back BAD_DB or the register values
+after them.
 
 Case directories and logs are kept in ``build/soak_<build>``, with the drawn
 jobs in ``definition.json``. ``dv/tb/reduce_soak.py SEED PATTERN`` reduces a

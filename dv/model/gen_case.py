@@ -1141,7 +1141,9 @@ def generate(definition, outdir):
             elif fault["on"] == "desc":
                 lo, hi, kind = info["slot"], info["slot"] + job.DESC_BYTES, "ERR_RD"
             elif fault["on"] == "cpl":
-                slot = layout_bases[("cpl", info["cpl_layout"])] + job.CPL_BYTES * fault["record"]
+                # A record drawn before a move lands in the ring it fails
+                record = fault["record"] % (1 << layouts["cpl"][info["cpl_layout"]])
+                slot = layout_bases[("cpl", info["cpl_layout"])] + job.CPL_BYTES * record
                 lo, hi, kind = slot, slot + job.CPL_BYTES, "ERR_WR"
             else:
                 lo, hi = fault_range(info, fault)
