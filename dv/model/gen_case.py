@@ -745,6 +745,7 @@ def soak_stream(defn, seed):
     queued = {"dec": 0, "enc": 0}
     cpl_fault = params.get("cpl_fault", 0.0)
     cpl_faults = params.get("cpl_faults", 1)
+    cpl_resp = None
     while len(specs) < params["jobs"]:
         number = len(specs)
         ring = "enc" if chance(params.get("enc_share", 0.35 if build["encoder"] else 0.15)) else "dec"
@@ -827,8 +828,12 @@ def soak_stream(defn, seed):
             fault(spec, kinds)
         if cpl_fault and chance(cpl_fault):
             record = draw(0, cpl_size - 1)
-            spec.setdefault("faults", []).append({"on": "cpl", "record": record,
-                                                  "resp": pick(["SLVERR", "DECERR"])})
+            resp = pick(["SLVERR", "DECERR"])
+
+            # One failed record write can cover two of these records, and the
+            # testbench takes the response of either, so all share the first
+            cpl_resp = cpl_resp or resp
+            spec.setdefault("faults", []).append({"on": "cpl", "record": record, "resp": cpl_resp})
             cpl_faults -= 1
             if cpl_faults == 0:
                 cpl_fault = 0.0
