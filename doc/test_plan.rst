@@ -824,6 +824,18 @@ Run                        Build    Stream and bus
 ``soak_cpl_err_order``     default  The seed ``soak_0138`` with record writes
                                     answered after 1 to 1,001 cycles and a failed
                                     write of record 3
+``soak_wide_packed``       default  Wide seed ``wide_0006``, 72 jobs, encoder buffers
+                                    packed back to back, every register event,
+                                    AXI4-Lite gaps of up to 60 cycles
+``soak_wide_rings``        default  Wide seed ``wide_0016``, a decode ring of two
+                                    slots, a completion ring of 256 records and
+                                    write latency up to 3,200 cycles
+``soak_wide_events``       default  Wide seed ``wide_0023``, 90 jobs, moves of the
+                                    completion and decode rings, two failed record
+                                    writes, read latency of 1,500 cycles in order
+``soak_wide_reset``        default  Wide seed ``wide_0024`` after a reset during the
+                                    input reads of ``soak_wide_abandon``, five ring
+                                    moves on rings of two entries
 =========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
