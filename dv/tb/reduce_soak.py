@@ -31,6 +31,12 @@ class Trial:
         self.binary = os.path.join(args.build, f"tb_{args.config}", "Vptd_tb_top")
         self.workdir = os.path.join(args.build, f"soak_{args.config}", f"{args.seed}_reduce")
 
+    # The smallest failing list so far stays on disk, so a reduction cut
+    # short still leaves a case
+    def keep(self, jobs):
+        with open(os.path.join(self.workdir, "reduced.json"), "w") as dst:
+            json.dump(dict(self.base, jobs=jobs), dst, indent=1)
+
     def fails(self, jobs):
         self.count += 1
         definition = json.loads(json.dumps(dict(self.base, jobs=jobs)))
@@ -86,6 +92,7 @@ def main():
                 candidate[start - 1] = dict(candidate[start - 1], move=moves[-1])
             if candidate and trial.fails(candidate):
                 jobs = candidate
+                trial.keep(jobs)
             else:
                 start += size
         if size == 1:
@@ -93,8 +100,7 @@ def main():
         size = max(1, size // 2)
 
     out = os.path.join(trial.workdir, "reduced.json")
-    with open(out, "w") as dst:
-        json.dump(dict(base, jobs=jobs), dst, indent=1)
+    trial.keep(jobs)
     print(f"{args.seed}: {len(jobs)} jobs left after {trial.count} trials, in {out}")
 
 
