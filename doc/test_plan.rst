@@ -836,6 +836,9 @@ Run                        Build    Stream and bus
 ``soak_wide_reset``        default  Wide seed ``wide_0024`` after a reset during the
                                     input reads of ``soak_wide_abandon``, five ring
                                     moves on rings of two entries
+``soak_cpl_err_race``      default  Nineteen jobs left of the wide seed ``wide_0074``,
+                                    whose failed write of record 1 is followed by a
+                                    record write 6 cycles later
 =========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
@@ -928,6 +931,37 @@ above does not reach it. The write then reaches the AW channel 10 cycles after
 the failed response. Closing this window needs the write path to hold back
 completion bursts once a failed completion response is on the port, or fewer
 record writes in flight, and neither has been done.
+
+The wide seeds run on the generator of this commit are listed below, one at
+a time beside the layouts.
+
+==========  ==============================  ======  =================================
+Build       Seeds                           Passed  Failed
+==========  ==============================  ======  =================================
+default     ``wide_0001`` to ``0070``,      73      ``wide_0074``
+            ``0072``, ``0074``, ``0084``,           (``soak_cpl_err_race``)
+            ``0085``
+minimal     ``wide_0001`` to ``0025``       24      ``wide_0004`` (testbench, open)
+==========  ==============================  ======  =================================
+
+The memory guard ended the case generation of the default seeds
+``wide_0071``, ``0073`` and ``0075`` to ``0083``, which did not run. The
+seeds ``wide_0004`` and ``wide_0008`` first failed because two failed record
+writes of different responses fell in one write, and the testbench took the
+response of the other range. The generator now gives every failed record
+write of a stream one response, and the two seeds pass with the seeds
+``wide_0002`` and ``wide_0009`` whose draw that changed.
+
+``soak_cpl_err_race`` fails against section 6 on the default build in the
+same window as ``soak_cpl_err_race_min`` and stays a known failure. The
+write of record 1 gets SLVERR in cycle 6150, and the interrupt reference sees
+a write of record 2 on the AW channel in cycle 6156.
+
+On the minimal build ``wide_0004`` stops in a completion ring move after the
+reset of its abandoned stream, because the interrupt reference no longer
+knows STATUS.BUSY. No descriptor read of the main stream failed before the
+move, so the cause lies in the testbench or the generator and has not been
+found.
 
 2. Coverage measurement
 =======================
