@@ -824,6 +824,21 @@ Run                        Build    Stream and bus
 ``soak_cpl_err_order``     default  The seed ``soak_0138`` with record writes
                                     answered after 1 to 1,001 cycles and a failed
                                     write of record 3
+``soak_wide_packed``       default  Wide seed ``wide_0006``, 72 jobs, encoder buffers
+                                    packed back to back, every register event,
+                                    AXI4-Lite gaps of up to 60 cycles
+``soak_wide_rings``        default  Wide seed ``wide_0016``, a decode ring of two
+                                    slots, a completion ring of 256 records and
+                                    write latency up to 3,200 cycles
+``soak_wide_events``       default  Wide seed ``wide_0023``, 90 jobs, moves of the
+                                    completion and decode rings, two failed record
+                                    writes, read latency of 1,500 cycles in order
+``soak_wide_reset``        default  Wide seed ``wide_0024`` after a reset during the
+                                    input reads of ``soak_wide_abandon``, five ring
+                                    moves on rings of two entries
+``soak_cpl_err_race``      default  Nineteen jobs left of the wide seed ``wide_0074``,
+                                    whose failed write of record 1 is followed by a
+                                    record write 6 cycles later
 =========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
@@ -841,7 +856,28 @@ Variable          Default    Meaning
 ``SOAK_BUILD``    default    ``default`` or ``minimal``
 ``SOAK_PREFIX``   soak       Seed name prefix (environment)
 ``SOAK_TIMEOUT``  3600       Time limit of one run in seconds (environment)
+``SOAK_WIDE``     0          1 adds the wide draw (environment)
 ================  =========  ===================================================
+
+The wide draw (``gen_case.py --soak --wide``, ``dv/model/README.rst``,
+section 3.2) adds what the first draw never submits. Between doorbells the
+set-up writes a producer index again with its own value, writes one of the
+ring size or more and clears BAD_DB, writes BASE or SIZE of a ring while the
+rings are enabled, writes a CPL_CONS outside the completion ring, or clears
+ENABLE of a ring for one to four jobs. At drains it writes new COAL_COUNT,
+COAL_TIMEOUT and IRQ_MASK values and a CPL_CONS past CPL_PROD, and it moves a
+descriptor ring or the completion ring to a new base and size. Descriptor
+rings hold 2 to 64 entries and the completion ring 2 to 256 records. The
+field errors include OP on the decode ring, odd window lengths, the last
+SCALE byte and the HARQ and soft-output addresses, and the tables include
+``one_bank`` and ``bank_alternate``. Some decode jobs take all-zero or
+extreme LLRs, some combining buffers start from noise, up to three record
+writes fail, one seed in four packs the encoder buffers back to back, memory
+latencies reach 4,500 cycles and AXI4-Lite accesses get gaps of up to 60
+cycles. The ignored writes are checked by their effect only, through the
+records and the checked memory, and under ``+irq_ref`` through the interrupt
+reference. The testbench does not read back BAD_DB or the register values
+after them.
 
 Case directories and logs are kept in ``build/soak_<build>``, with the drawn
 jobs in ``definition.json``. ``dv/tb/reduce_soak.py SEED PATTERN`` reduces a
@@ -895,6 +931,37 @@ above does not reach it. The write then reaches the AW channel 10 cycles after
 the failed response. Closing this window needs the write path to hold back
 completion bursts once a failed completion response is on the port, or fewer
 record writes in flight, and neither has been done.
+
+The wide seeds run on the generator of this commit are listed below, one at
+a time beside the layouts.
+
+==========  ==============================  ======  =================================
+Build       Seeds                           Passed  Failed
+==========  ==============================  ======  =================================
+default     ``wide_0001`` to ``0070``,      73      ``wide_0074``
+            ``0072``, ``0074``, ``0084``,           (``soak_cpl_err_race``)
+            ``0085``
+minimal     ``wide_0001`` to ``0025``       24      ``wide_0004`` (testbench, open)
+==========  ==============================  ======  =================================
+
+The memory guard ended the case generation of the default seeds
+``wide_0071``, ``0073`` and ``0075`` to ``0083``, which did not run. The
+seeds ``wide_0004`` and ``wide_0008`` first failed because two failed record
+writes of different responses fell in one write, and the testbench took the
+response of the other range. The generator now gives every failed record
+write of a stream one response, and the two seeds pass with the seeds
+``wide_0002`` and ``wide_0009`` whose draw that changed.
+
+``soak_cpl_err_race`` fails against section 6 on the default build in the
+same window as ``soak_cpl_err_race_min`` and stays a known failure. The
+write of record 1 gets SLVERR in cycle 6150, and the interrupt reference sees
+a write of record 2 on the AW channel in cycle 6156.
+
+On the minimal build ``wide_0004`` stops in a completion ring move after the
+reset of its abandoned stream, because the interrupt reference no longer
+knows STATUS.BUSY. No descriptor read of the main stream failed before the
+move, so the cause lies in the testbench or the generator and has not been
+found.
 
 2. Coverage measurement
 =======================

@@ -31,6 +31,12 @@ class Trial:
         self.binary = os.path.join(args.build, f"tb_{args.config}", "Vptd_tb_top")
         self.workdir = os.path.join(args.build, f"soak_{args.config}", f"{args.seed}_reduce")
 
+    # The smallest failing list so far stays on disk, so a reduction cut
+    # short still leaves a case
+    def keep(self, jobs):
+        with open(os.path.join(self.workdir, "reduced.json"), "w") as dst:
+            json.dump(dict(self.base, jobs=jobs), dst, indent=1)
+
     def fails(self, jobs):
         self.count += 1
         definition = json.loads(json.dumps(dict(self.base, jobs=jobs)))
@@ -76,11 +82,17 @@ def main():
         while start < len(jobs) and len(jobs) > 1:
             candidate = jobs[:start] + jobs[start + size:]
 
-            # Drains of deleted jobs move to the job before them
-            if start > 0 and any(job.get("wait_after") for job in jobs[start:start + size]):
+            # Drains of deleted jobs move to the job before them, and so does
+            # the last ring move among them
+            deleted = jobs[start:start + size]
+            if start > 0 and any(job.get("wait_after") for job in deleted):
                 candidate[start - 1] = dict(candidate[start - 1], wait_after=True)
+            moves = [job["move"] for job in deleted if "move" in job]
+            if start > 0 and moves and "move" not in candidate[start - 1]:
+                candidate[start - 1] = dict(candidate[start - 1], move=moves[-1])
             if candidate and trial.fails(candidate):
                 jobs = candidate
+                trial.keep(jobs)
             else:
                 start += size
         if size == 1:
@@ -88,8 +100,7 @@ def main():
         size = max(1, size // 2)
 
     out = os.path.join(trial.workdir, "reduced.json")
-    with open(out, "w") as dst:
-        json.dump(dict(base, jobs=jobs), dst, indent=1)
+    trial.keep(jobs)
     print(f"{args.seed}: {len(jobs)} jobs left after {trial.count} trials, in {out}")
 
 
