@@ -246,6 +246,11 @@ module ptd_agu
   logic                        s1_table;
   logic                        s1_last;
   lane_addr_t                  s1_pi;
+  // Used only by the table RAM, which TABLE_EN = 0 leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        table_read;
+  logic       [    PAIR_W-1:0] table_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   lane_addr_t                  table_addr;
   lane_addr_t                  s1_addr;
 
@@ -322,6 +327,13 @@ module ptd_agu
     end
   end
 
+  // The table RAM output is registered, so each beat is read one cycle ahead
+  // of its issue, beat 0 in the half_start cycle and every later beat in the
+  // issue cycle of the beat before. Its lanes then reach s1 with the QPP lanes.
+  assign table_read = (half.half_start && half.constituent && act_table) ||
+                      (issue && stream_table && !issue_last);
+  assign table_beat = half.half_start ? '0 : issue_beat + 1'b1;
+
   assign s1_addr = s1_table ? table_addr : s1_pi;
 
   always_ff @(posedge clk) begin
@@ -370,8 +382,8 @@ module ptd_agu
         .load_done     (load_done),
         .load_status   (load_status),
         .load_detail   (load_detail),
-        .read_en       (issue && stream_table),
-        .read_beat     (issue_beat),
+        .read_en       (table_read),
+        .read_beat     (table_beat),
         .read_slot     (act_slot),
         .read_win_en   (act_win_en),
         .read_win_row  (act_win_row),

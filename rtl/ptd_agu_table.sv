@@ -23,7 +23,7 @@ module ptd_agu_table
     output status_e                              load_status,
     output logic    [        7:0]                load_detail,
 
-    // lane reads, data one cycle after read_en
+    // lane reads, data two cycles after read_en
     input  logic                              read_en,
     input  logic [ PAIR_W-1:0]                read_beat,
     input  logic                              read_slot,
@@ -341,7 +341,9 @@ module ptd_agu_table
   // ===========================================================================
   // Lane reads
   // ===========================================================================
-  logic [WIN_W-1:0] read_rotate;
+  logic [WIN_W-1:0]          read_rotate;
+  logic                      read_taken;
+  logic [LANES-1:0][K_W-1:0] read_rotated;
 
   always_comb begin
     for (int bank = 0; bank < ENGINES; bank++) begin
@@ -364,9 +366,21 @@ module ptd_agu_table
       logic [WIN_W-1:0] bank;
       bank = WIN_W'(win) + read_rotate;
       for (int parity = 0; parity < 2; parity++) begin
-        read_addr[2*win+parity] = ram_rdata[2*bank+parity];
+        read_rotated[2*win+parity] = ram_rdata[2*bank+parity];
       end
     end
+  end
+
+  // The rotated lanes are registered because the RAM outputs cross the whole
+  // macro array. A beat stays in read_addr until the second cycle after the
+  // next read, so the AGU reads each beat one cycle before it issues it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_taken <= 1'b0;
+    else read_taken <= read_en;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_taken) read_addr <= read_rotated;
   end
 
 endmodule

@@ -45,6 +45,12 @@ module ptd_agu_chk
     input logic [  LANES-1:0][K_W-1:0] addr_addr,
     input logic                        addr_last,
 
+    // table reads a beat ahead
+    input logic              issue,
+    input logic [PAIR_W-1:0] issue_beat,
+    input logic              table_read,
+    input logic [PAIR_W-1:0] table_beat,
+
     // beat FIFO
     input logic       fifo_push,
     input logic       fifo_pop,
@@ -207,6 +213,37 @@ module ptd_agu_chk
     else $error("FAIL: table entry pending while the duplicate map is cleared");
   end
 
+  // ===========================================================================
+  // Table read ahead
+  // ===========================================================================
+  // The table lanes reach read_addr two cycles after their read and stay there
+  // until two cycles after the next read. A table beat must therefore be read
+  // at least one cycle before its issue, and no other read may come between.
+  logic              fetch_held;
+  logic [PAIR_W-1:0] fetch_beat;
+  logic              table_issue;
+
+  assign table_issue = issue && stream_table;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_switch) begin
+      fetch_held <= 1'b0;
+    end else if (table_read) begin
+      fetch_held <= 1'b1;
+      fetch_beat <= table_beat;
+    end else if (table_issue) begin
+      fetch_held <= 1'b0;
+    end
+  end
+
+  a_table_read_ahead :
+  assert property (table_issue |-> fetch_held && fetch_beat == issue_beat)
+  else $error("FAIL: table beat %0d issued without its read the cycle before", issue_beat);
+
+  a_table_read_taken :
+  assert property (table_read |-> !fetch_held || table_issue)
+  else $error("FAIL: table read of beat %0d over beat %0d not yet issued", table_beat, fetch_beat);
+
 endmodule
 
 bind ptd_agu ptd_agu_chk #(
@@ -240,6 +277,10 @@ bind ptd_agu ptd_agu_chk #(
     .addr_lane_en  (addr.lane_en),
     .addr_addr     (addr.addr),
     .addr_last     (addr.last),
+    .issue         (issue),
+    .issue_beat    (issue_beat),
+    .table_read    (table_read),
+    .table_beat    (table_beat),
     .fifo_push     (fifo_push),
     .fifo_pop      (fifo_pop),
     .fifo_count    (fifo_count)
