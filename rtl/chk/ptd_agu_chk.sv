@@ -238,7 +238,7 @@ module ptd_agu_chk
 
   a_table_read_ahead :
   assert property (table_issue |-> fetch_held && fetch_beat == issue_beat)
-  else $error("FAIL: table beat %0d issued without its read the cycle before", issue_beat);
+  else $error("FAIL: table beat %0d issued without a read ahead of it", issue_beat);
 
   a_table_read_taken :
   assert property (table_read |-> !fetch_held || table_issue)
