@@ -40,11 +40,16 @@ create_clock -name io_clock -period $clk_period
 #                       5,265 endpoints failed hold by up to 258 ps and hold
 #                       repair stopped at its buffer limit. With it, none
 #                       failed setup or hold on the same parasitics.
-#   ptd_agu_table_flat  600 ps over 6,797 flops (557 to 648 ps) and 621 ps
-#                       over its 96 macros on the 291 um die, on placement
-#                       parasitics after clock-tree synthesis. Without it,
-#                       1,202 endpoints failed hold by up to 467 ps before
-#                       repair. With it, 72 failed hold by up to 51 ps.
+#   ptd_agu_table_flat  600 ps on the 291 um die, on placement parasitics
+#                       after clock-tree synthesis. The tree reaches its
+#                       7,006 flops at 556 to 683 ps (mean 589) and its 96
+#                       macros at 503 to 740 ps (mean 630). Setup passes from
+#                       500 to 600 ps (+35.8 ps at 600). Before repair, 205
+#                       endpoints fail hold at 600 ps, 72 of them ports by up
+#                       to 45 ps and 133 macro write inputs by up to 86 ps,
+#                       and the ports alone pass hold from 525 to 550 ps. On
+#                       an earlier placement without the latency, 1,202
+#                       endpoints failed hold by up to 467 ps.
 #   ptd_job_queue_flat  400 ps on the 147 um die, on placement parasitics after
 #                       clock-tree synthesis. The tree reaches its 7,263 flops
 #                       at 410 to 459 ps (mean 432) and its 14 macros at 307
