@@ -428,9 +428,12 @@ pi(wS) = S·((f1·w + f2·w²·S) mod M), which needs only 3-bit residues, so th
 are ready within 30 cycles of set-up without a multiplier. In table mode the
 addresses come from the table RAM, which is loaded and checked for range and
 duplicates during set-up. The table RAM has two slots, so a table job can load
-while the previous table job decodes. The geometry of the next job (K, table
-mode and the first pair of each bank) travels to the network on its own fields
-of the address interface and is taken at the job switch.
+while the previous table job decodes. Its rotated read lanes are registered,
+because the RAM outputs cross the whole macro array, and each table beat is
+read one cycle ahead of its issue, so table and QPP addresses leave the AGU
+with the same latency. The geometry of the next job (K, table mode and the
+first pair of each bank) travels to the network on its own fields of the
+address interface and is taken at the job switch.
 
 ``ptd_perm_net`` maps each address to a bank, sub-bank and row with seven
 comparisons and one subtraction, and moves reads and writes through 16x16
