@@ -153,7 +153,7 @@ section number without a document refers to the interface specification.
 | Deliberate test bugs M52 and M53 in `ptd_siso_array` (control rows) | equivalent from reset, k-induction on the array with stub units against its mutated copy, with a controller that switches jobs only while the array is idle, about 5 s each | proof | `scripts/run_mutants.sh build/mutants 1 M52` and `M53` |
 | Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 28,219 (+278.3), write-back 27,552 (+305.8); dma body 27,853 (+531.3), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 40,223 (+470.3), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The expander is from tree ea64c15 (unchanged since), the two encoder core pieces from tree d8063b6, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps; `ptd_job_queue` 42,332 (7,308, 14) +329.1 ps, port to port; `ptd_llr_store` 13,536 (199, 16) +672.1 ps, port to port | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
-| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,565 cells (147,733 flops, 399 macros), 285,829 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree eadef07, whose synthesizable RTL is that of this release (synthesis 47 min 44 s and 5.7 GB peak, 53 min and 6.3 GB with the timing and unit reports, beside layouts and tests), reports in `syn/signoff/ptd_top` |
+| Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,565 cells (147,733 flops, 399 macros), 285,829 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree eadef07, before the read register of the AGU table RAM went in (synthesis 47 min 44 s and 5.7 GB peak, 53 min and 6.3 GB with the timing and unit reports, beside layouts and tests), reports in `syn/signoff/ptd_top` |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,161 (18,534, 31), `u_agu` 73,184 (10,126, 96), `u_csr` 2,792 (317), `u_derm` 107,307 (9,036), `u_dma` 106,649 (18,424, 50), `u_ext_store` 45,223 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,611 (7,999, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 50,018 (3,578), `u_siso_array` glue 53,353 (5,950, 16), each of 8 engines about 70,950 (7,972) | | `make -C syn units`, part of `make synth` (`syn/signoff/ptd_top/units_1_synth.rpt`) |
 | Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` on the netlist of tree eadef07 (4 min 48 s, 13.3 GB peak) |
 | Unit cells (flops, macros) after synthesis | `ptd_csr` 2,426 (317), `ptd_output` 8,749 (1,999), `ptd_iter_ctrl` 21,362 (3,815), `ptd_agu` without the table 20,476 (3,147), `ptd_agu_table` 49,852 (6,781, 96 macros), `ptd_job_queue` 37,707 (7,123, 14 macros), SISO array glue 37,386 (4,573, 16 macros), `ptd_siso_engine` 54,930 (7,204), `ptd_ext_store` 39,423 (3,559, 176 macros), `ptd_derm` 102,762 (9,032), `ptd_dma` 105,510 (18,387, 50 macros), `ptd_encoder` 131,842 (18,512, 31 macros) | | synthesis step of `make -C syn pnr DESIGN_NAME=<unit>_flat`, on the tree before the shorter first-job path |
@@ -171,7 +171,12 @@ global routing of an earlier run of the same tree, and their times are the
 sums of the steps of both parts. Each took eight iterations, from 13,480
 and 5,491 violations after the first to none. Trees 8e8d557 and 02b03d8
 differ from tree 0b7dca7 in the synthesizable RTL only in line breaks and
-comments.
+comments. The expander and write-back of `ptd_derm`, the body of `ptd_dma`
+and the encoder core were laid out on tree 34f589b, each with the port
+latency of its own clock tree. The detailed routing of the write-back and
+of the encoder core was stopped by the kernel for memory while other work
+ran, and each was resumed from the global routing of the same run. Their
+time columns count the resumed detailed routing only.
 `ptd_perm_net` has a pin on every track of M4 and M5 at 30 % utilization
 (`syn/config.mk`), and its detailed routing took 1 h 12 min on 6 threads,
 from 27,604 violations after the first iteration to none. The body of
@@ -210,13 +215,13 @@ ptd_output_flat               8776     13031     13031         0     976.3      
 ptd_agu_core_flat            21267     24117     24117         0     727.2      38.1    1151.2      42.8   8e8d557      0:45       7.3  pass
 ptd_derm_body_flat           19104     22361     22361         0     713.8     103.1    1055.9      49.8   02b03d8      0:28       7.5  pass
 ptd_derm_bytes_flat          14983     14821     14821         0     874.7      55.0    1243.0      51.7   8e8d557      0:35       4.9  pass
-ptd_derm_expand_flat      FAIL no kept reports
-ptd_derm_wb_flat          FAIL no kept reports
-ptd_dma_body_flat         FAIL no kept reports
+ptd_derm_expand_flat         28219     27635     27635         0     336.9      99.1     848.2      47.7   34f589b      0:32       8.5  pass
+ptd_derm_wb_flat             27623     26935     26935         0     408.1      70.8     898.5      36.2   34f589b      0:44       8.3  pass
+ptd_dma_body_flat            27749     31060     31060         0     717.2      47.6    1030.9      20.6   34f589b      0:32      10.5  pass
 ptd_dma_rd_clients_flat   FAIL no kept reports
 ptd_dma_wr_clients_flat      19316     24227     24227         0     370.0      70.6     869.0      10.8   40b4b8c      0:29       9.1  pass
 ptd_encoder_body_flat     FAIL no kept reports
-ptd_enc_core_flat         FAIL no kept reports
+ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  pass
 ptd_enc_seen              FAIL no kept reports
 ptd_enc_output_flat       FAIL no kept reports
 ```
@@ -294,39 +299,36 @@ ptd_enc_output_flat       FAIL no kept reports
   CPL_SIZE, so the registered ring-size mask of `ptd_jq_complete` is checked
   against a size change only in simulation, by `cpl_mask_current` in
   `ptd_job_queue_chk`.
-* `make synth` of the full top ran on tree 0b7dca7. Later commits changed
-  the synthesizable RTL only in line breaks and comments, so its netlist is
-  that of this release. It meets 450 MHz before placement with +476.4 ps. The
-  slang front end gives every instance its own module, so the eight engines
-  are mapped eight times, which is most of the 1 h 16 min.
-* `make test-gl-top` has not run to its end on any netlist. Verilator needs
-  more than 9.7 GB for the 1.27 million-cell netlist, more than was free
-  beside the layouts. On the netlist of tree 0b7dca7 its first two steps
-  passed. `make test-gl-cells` checked every cell model, and `make
-  test-gl-inline` proved all six modules of its set, which use the 41 cell
-  functions of the netlist, in 39 s with a peak of 0.4 GB. The QPP test of
-  the job queue, the largest module of the set at 1,939 cells, took 4.3 s
-  of its 300 s limit (`GL_INLINE_TIMEOUT`). The same module had run past
-  that limit, and failed, before each matched net was cut for the proof. A
-  new full-top synthesis for the netlist tests, started beside the detailed
-  routing of `ptd_perm_net`, was stopped by the kernel for memory after 35
-  minutes at 5.7 GB, so neither netlist test has run on a netlist of the
-  current tree.
+* `make synth` of the full top ran on tree eadef07 and meets 450 MHz before
+  placement with +476.4 ps. The AGU table RAM has since taken a read
+  register and reads each table beat one cycle ahead, a change that moved
+  its worst path after clock-tree synthesis from -290.9 to +35.8 ps. The
+  full top has not been synthesized with it. The slang front end gives every
+  instance its own module, so the eight engines are mapped eight times,
+  which is most of the 48 minutes of synthesis.
+* `make test-gl-top` passed the K = 40 one-window decode (`k40_m1`) on the
+  netlist of tree eadef07, after `make test-gl-cells` (177 cell models) and
+  `make test-gl-inline` (6 modules, 41 cell functions). That run compiled
+  the Verilator output of the 1.27 million-cell netlist file by file at six
+  jobs (517 files, 25 minutes), after its front end had grouped them into
+  two files and needed 10 GB. `dv/gl/gl.mk` now asks Verilator for that
+  file-by-file output (`--output-groups 0`), and `make test-gl-top` has not
+  been run again from the start with it. Neither netlist test has run on the
+  netlist of the AGU table change.
 * Layout (`make -C syn pnr-report`, table above) is clean and kept for
   `ptd_siso_engine`, `ptd_perm_net`, the SISO array glue, `ptd_iter_ctrl`,
-  `ptd_csr`, `ptd_output`, `ptd_agu` without its table, the body and byte
-  window of `ptd_derm`, and the DMA write clients. The first run of the
-  write clients with their port latency ended with every net routed and
-  setup met, but failed hold at the fast corner by 7.9 ps. Their hold repair
-  now keeps a 20 ps margin (`syn/config.mk`), and the second run is the one
-  kept. The other units have not run to the end:
+  `ptd_csr`, `ptd_output`, `ptd_agu` without its table, the body, byte
+  window, expander and write-back of `ptd_derm`, the body and write clients
+  of `ptd_dma`, and the encoder core without its table check. The first run
+  of the write clients with their port latency ended with every net routed
+  and setup met, but failed hold at the fast corner by 7.9 ps. Their hold
+  repair now keeps a 20 ps margin (`syn/config.mk`), and the second run is
+  the one kept. The other units have not run to the end:
   - Pieces whose flops are loaded straight from ports need the port latency
     of their own clock tree, or hold repair after clock-tree synthesis runs
-    out of buffers. Latencies measured on placement parasitics after
-    clock-tree synthesis are now in `syn/constraint.sdc` for the array glue,
-    `ptd_agu_table`, `ptd_job_queue`, `ptd_llr_store`, `ptd_ext_store` and
-    the DMA write clients. The other pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`
-    have not been measured.
+    out of buffers. Every piece now has its latency in `syn/constraint.sdc`,
+    measured on placement parasitics after clock-tree synthesis, with the
+    figures of each measurement beside it.
   - `ptd_llr_store` (13,536 cells, 16 macros) has its macros placed by
     `syn/ptd_llr_store_macros.tcl`. Its detailed routing on the 555 um die
     of 15 % utilization passed 19 GB in the first iteration, on one thread
@@ -334,26 +336,29 @@ ptd_enc_output_flat       FAIL no kept reports
     pin on every track, and on that die it has been placed only, with a
     port latency of 620 ps at which the port paths pass setup and hold.
   - `ptd_ext_store` (44,356 cells, 176 macros): the macro placer found no
-    solution at 30 % utilization with the default 5 um halo, and at 25 %
-    with a 2 um halo detailed placement could not legalize 97 cells in the
-    gaps between the soft-output macros. At 22 % with a 4 um halo (381 um
-    die) it places, but its clock tree reaches its flops at 829 to
-    1,140 ps and its macros at 725 to 1,045 ps. With the port latency of
-    880 ps now in the SDC about 4,000 endpoints still fail hold before
-    repair, by up to 147 ps, so this third attempt has not been routed
-    either. Best figure: placed, setup met after clock-tree synthesis
-    before repair.
-  - `ptd_agu_table` (49,847 cells, 96 macros) is placed at 40 % with a
-    2 um halo and has a port latency of 600 ps. Before repair, 24 paths
-    failed setup after clock-tree synthesis, the worst by 290.9 ps from the
-    read-row register of a table RAM through the row select to `read_addr`
-    across the 291 um die. It has not been routed.
+    solution at 30 % utilization with the default 5 um halo, at 25 % with a
+    2 um halo 97 cells could not be legalized between the soft-output
+    macros, and at 22 % (381 um die) the clock tree was 310 ps wide over its
+    flops, so about 4,000 endpoints failed hold before repair. Its macros
+    are now placed by `syn/ptd_ext_store_macros.tcl` in facing column pairs
+    at 38 % (290 um die), with one clock leaf per macro and a port latency
+    of 600 ps. After clock-tree synthesis setup passes by 110.0 ps and 372
+    endpoints fail hold by up to 64.9 ps before repair. The layout of that
+    floorplan is the fourth attempt at this unit.
+  - `ptd_agu_table` (49,847 cells, 96 macros) failed setup after clock-tree
+    synthesis by 290.9 ps from the read-row register of a table RAM through
+    the row select to `read_addr`. The rotated lane reads are now
+    registered and each table beat is read one cycle ahead, and its worst
+    setup after clock-tree synthesis is +35.8 ps. Its first full run on that
+    RTL stopped in clock-tree synthesis, where detailed placement could not
+    legalize one clock buffer among the macros.
   - `ptd_job_queue` was stopped four times in detailed routing for memory
     in earlier runs, without a latency entry. With its measured 400 ps it
     has been placed only, and its registered ring-size masks are not in
     that placement.
-  - Not yet laid out: the other pieces of `ptd_derm`, `ptd_dma` and
-    `ptd_encoder`. Pieces made by `syn/cut.tcl` have only been synthesized.
+  - The DMA read clients, the encoder body, one part of the encoder table
+    check (`ptd_enc_seen`) and the encoder output have been placed and
+    their latencies measured, but none has been routed.
   - Detailed routing of units of about 40,000 to 50,000 cells needs 15 to
     20 GB (the array glue 16.1 GB and `ptd_perm_net` 18.9 GB on 6 threads),
     so only one such layout can run at a time on an 8-core, 24 GB machine,
