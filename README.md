@@ -344,7 +344,15 @@ ptd_enc_output_flat       FAIL no kept reports
     at 38 % (290 um die), with one clock leaf per macro and a port latency
     of 600 ps. After clock-tree synthesis setup passes by 110.0 ps and 372
     endpoints fail hold by up to 64.9 ps before repair. The layout of that
-    floorplan is the fourth attempt at this unit.
+    floorplan, the fourth attempt at this unit, ended in detailed routing,
+    where the kernel stopped the router for memory at 23.2 GB on 5 threads,
+    30 % through the first iteration (16,292 violations at 10 %). Global
+    routing had finished in 40 minutes, and its hold repair (236 buffers)
+    left 1,779 endpoints failing, the worst by 54.8 ps at the soft-output
+    ports (`soft_rd_data`). Best figure: placed and globally routed, setup
+    met, hold failing by 54.8 ps at the ports. This unit does not fit the
+    detailed router in this machine's 24 GB and is listed after its
+    attempts.
   - `ptd_agu_table` (49,847 cells, 96 macros) failed setup after clock-tree
     synthesis by 290.9 ps from the read-row register of a table RAM through
     the row select to `read_addr`. The rotated lane reads are now
