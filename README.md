@@ -223,7 +223,7 @@ ptd_dma_wr_clients_flat      19316     24227     24227         0     370.0      
 ptd_encoder_body_flat     FAIL no kept reports
 ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  pass
 ptd_enc_seen              FAIL no kept reports
-ptd_enc_output_flat       FAIL no kept reports
+ptd_enc_output_flat          31991     33003     33003         0     326.8      97.7     823.1      22.0   f74b011      0:34      11.8  pass
 ```
 
 ## Known issues
@@ -319,7 +319,7 @@ ptd_enc_output_flat       FAIL no kept reports
   `ptd_siso_engine`, `ptd_perm_net`, the SISO array glue, `ptd_iter_ctrl`,
   `ptd_csr`, `ptd_output`, `ptd_agu` without its table, the body, byte
   window, expander and write-back of `ptd_derm`, the body and write clients
-  of `ptd_dma`, and the encoder core without its table check. The first run
+  of `ptd_dma`, and the encoder core without its table check and its output. The first run
   of the write clients with their port latency ended with every net routed
   and setup met, but failed hold at the fast corner by 7.9 ps. Their hold
   repair now keeps a 20 ps margin (`syn/config.mk`), and the second run is
@@ -359,14 +359,20 @@ ptd_enc_output_flat       FAIL no kept reports
     registered and each table beat is read one cycle ahead, and its worst
     setup after clock-tree synthesis is +35.8 ps. Its first full run on that
     RTL stopped in clock-tree synthesis, where detailed placement could not
-    legalize one clock buffer among the macros.
+    legalize one clock buffer (`clkbuf_2_2_1_clk`). The tree had put it at
+    the crossing of four table-RAM macros, which the macro placer packs two
+    halos apart, so every channel between them is blocked and no free site
+    lies within the 27 um the detailed placer may move a cell. An earlier
+    placement passed only because no branch point fell in such a channel.
+    Channels wider than two halos, or macros placed by a script as for the
+    extrinsic store, are needed and have not been tried.
   - `ptd_job_queue` was stopped four times in detailed routing for memory
     in earlier runs, without a latency entry. With its measured 400 ps it
     has been placed only, and its registered ring-size masks are not in
     that placement.
-  - The DMA read clients, the encoder body, one part of the encoder table
-    check (`ptd_enc_seen`) and the encoder output have been placed and
-    their latencies measured, but none has been routed.
+  - The DMA read clients, the encoder body and one part of the encoder
+    table check (`ptd_enc_seen`) have been placed and their latencies
+    measured, but none has been routed.
   - Detailed routing of units of about 40,000 to 50,000 cells needs 15 to
     20 GB (the array glue 16.1 GB and `ptd_perm_net` 18.9 GB on 6 threads),
     so only one such layout can run at a time on an 8-core, 24 GB machine,
