@@ -176,7 +176,8 @@ and the encoder core were laid out on tree 34f589b, each with the port
 latency of its own clock tree. The detailed routing of the write-back and
 of the encoder core was stopped by the kernel for memory while other work
 ran, and each was resumed from the global routing of the same run. Their
-time columns count the resumed detailed routing only.
+time columns count the resumed detailed routing only. The encoder output and
+one part of the encoder table check were laid out on tree f74b011.
 `ptd_perm_net` has a pin on every track of M4 and M5 at 30 % utilization
 (`syn/config.mk`), and its detailed routing took 1 h 12 min on 6 threads,
 from 27,604 violations after the first iteration to none. The body of
@@ -222,7 +223,7 @@ ptd_dma_rd_clients_flat   FAIL no kept reports
 ptd_dma_wr_clients_flat      19316     24227     24227         0     370.0      70.6     869.0      10.8   40b4b8c      0:29       9.1  pass
 ptd_encoder_body_flat     FAIL no kept reports
 ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  pass
-ptd_enc_seen              FAIL no kept reports
+ptd_enc_seen                 24977     20814     20814         0     424.6     132.2     884.0      64.3   f74b011      0:31       8.8  pass
 ptd_enc_output_flat          31991     33003     33003         0     326.8      97.7     823.1      22.0   f74b011      0:34      11.8  pass
 ```
 
@@ -319,7 +320,8 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   `ptd_siso_engine`, `ptd_perm_net`, the SISO array glue, `ptd_iter_ctrl`,
   `ptd_csr`, `ptd_output`, `ptd_agu` without its table, the body, byte
   window, expander and write-back of `ptd_derm`, the body and write clients
-  of `ptd_dma`, and the encoder core without its table check and its output. The first run
+  of `ptd_dma`, the encoder core without its table check, one part of that check
+  (`ptd_enc_seen`) and the encoder output. The first run
   of the write clients with their port latency ended with every net routed
   and setup met, but failed hold at the fast corner by 7.9 ps. Their hold
   repair now keeps a 20 ps margin (`syn/config.mk`), and the second run is
@@ -370,9 +372,8 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     in earlier runs, without a latency entry. With its measured 400 ps it
     has been placed only, and its registered ring-size masks are not in
     that placement.
-  - The DMA read clients, the encoder body and one part of the encoder
-    table check (`ptd_enc_seen`) have been placed and their latencies
-    measured, but none has been routed.
+  - The DMA read clients and the encoder body have been placed and their
+    latencies measured, but neither has been routed.
   - Detailed routing of units of about 40,000 to 50,000 cells needs 15 to
     20 GB (the array glue 16.1 GB and `ptd_perm_net` 18.9 GB on 6 threads),
     so only one such layout can run at a time on an 8-core, 24 GB machine,
