@@ -378,6 +378,24 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     20 GB (the array glue 16.1 GB and `ptd_perm_net` 18.9 GB on 6 threads),
     so only one such layout can run at a time on an 8-core, 24 GB machine,
     beside nothing else that is large.
+* The `seen` maps of `ptd_agu_table` and `ptd_enc_seen` (6,144 bits each,
+  Architecture section 8) have no reset. They are cleared at every table
+  load and job start, before any read, which keeps 12,288 flops off the
+  reset net. They are the exceptions to the synchronous reset of all
+  control state. A partial review of the RTL read the DMA arbiter, FIFOs,
+  burst generator and read client, the completion writer, the interrupt
+  unit and the register writes and found no other fault than the
+  completion-record race above. The other units have not been reviewed in
+  that way.
+* A trace of every rule of the interface specification to the run or check
+  that would fail on it was started and not finished. Rules not yet traced
+  to a check include the later job's bytes winning where the output
+  buffers of two decode or two encode jobs overlap, the old ring index of
+  descriptors read before an accepted BASE or SIZE write, reads of the
+  write-one-to-clear registers having no side effects, alternation of
+  descriptor reads between the two rings, at most four descriptor reads in
+  flight, and the split of a combining job's HARQ read at P. Some of these
+  may be checked by the existing runs.
 * The testbench weaknesses below are known and not fixed.
   - A reset in the middle of a half-iteration is placed by timing only,
     because the testbench watches the ports only.
