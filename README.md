@@ -279,7 +279,13 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   later one are written again in order after the clear, and CPL_PROD passes
   a record only after its write returns OKAY. The same fault in
   the cycle of the failed response itself was found by the soak runs and
-  fixed (`soak_cpl_err_order`).
+  fixed (`soak_cpl_err_order`). The wide soak draw found the window on the
+  default build as well (`soak_cpl_err_race`, from seed `wide_0074`, record
+  2 on AW 6 cycles after the SLVERR of record 1), also listed in
+  `dv/tests/known_fail.txt`. A fix that stops completion-record bursts in
+  the DMA write path from the cycle of a failed response passes `make lint`
+  and `make test-dma`, but it has not run at the top level, and it is not in
+  this release.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
