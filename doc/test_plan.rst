@@ -941,7 +941,7 @@ Build       Seeds                           Passed  Failed
 default     ``wide_0001`` to ``0070``,      73      ``wide_0074``
             ``0072``, ``0074``, ``0084``,           (``soak_cpl_err_race``)
             ``0085``
-minimal     ``wide_0001`` to ``0025``       24      ``wide_0004`` (testbench, open)
+minimal     ``wide_0001`` to ``0025``       24      ``wide_0004`` (record race)    
 ==========  ==============================  ======  =================================
 
 The memory guard ended the case generation of the default seeds
@@ -957,11 +957,16 @@ same window as ``soak_cpl_err_race_min`` and stays a known failure. The
 write of record 1 gets SLVERR in cycle 6150, and the interrupt reference sees
 a write of record 2 on the AW channel in cycle 6156.
 
-On the minimal build ``wide_0004`` stops in a completion ring move after the
-reset of its abandoned stream, because the interrupt reference no longer
-knows STATUS.BUSY. No descriptor read of the main stream failed before the
-move, so the cause lies in the testbench or the generator and has not been
-found.
+On the minimal build ``wide_0004`` meets the record race of
+``soak_cpl_err_race_min``. Records 4 to 6 are written in cycle 8294, record 3
+gets DECERR in cycle 8398, and a write of record 7 starts in cycle 8401. The
+seed runs without ``+irq_ref``, so the interrupt reference only marks
+STATUS.BUSY unknown there, and the run stops in cycle 16308 at a later
+completion ring move with a message that names a failed descriptor read.
+With ``+irq_ref`` added it stops in cycle 8401 with the failure text of
+``soak_cpl_err_race_min``, so no case was added for it. A failure of the
+interrupt reference that follows an unknown STATUS.BUSY does not yet name
+the event that made it unknown.
 
 2. Coverage measurement
 =======================
