@@ -18,9 +18,8 @@ index. The block fetches each descriptor, checks every field, moves the data
 with its own AXI4 manager, decodes or encodes, writes the results and a
 32-byte completion record, and raises a coalesced interrupt.
 
-This document specifies what is seen at the ports, in the registers and in
-memory. It is complete enough to build a bit-exact model of every output.
-Memory is little endian throughout. Bit numbering in a field is LSB first.
+Every output can be modelled bit-exactly from the rules given here. Memory
+is little endian throughout. Bit numbering in a field is LSB first.
 
 2. Ports and reset
 ==================
@@ -150,6 +149,21 @@ ID   Read client                        Write client
 3    Interleaver table of decode jobs   Completion records
 4    Encoder input and table            Encoder output
 ===  =================================  ================================
+
+2.5 Parameters
+--------------
+
+The build options are parameters of ``ptd_top``, listed below. Each removes
+its logic and memories when 0, and CAPABILITY reports its value.
+
+===============  =======  ===================  ===========================
+Parameter        Default  CAPABILITY field     Logic removed when 0
+===============  =======  ===================  ===========================
+``ENCODER_EN``   1        ENCODER (bit 0)      Encoder and rate matcher
+``HARQ_EN``      1        HARQ (bit 1)         HARQ store and combine
+``TABLE_EN``     1        TABLE (bit 2)        Table-mode interleaving
+``SOFT_OUT_EN``  1        SOFT_OUT (bit 3)     Soft-output export
+===============  =======  ===================  ===========================
 
 3. Registers
 ============
@@ -309,9 +323,9 @@ holding the first failing beat completes with FETCH_ERR, and CONS advances
 past it. The descriptors before it in the same read run normally. The
 descriptors after it, and those of any later read of the same ring already
 requested, are discarded and read again. The new read waits for ENABLE like
-any other, so nothing is read again while the ring is disabled. The outcome of each descriptor
-therefore depends only on the responses to its own beats, never on how
-descriptors were grouped into reads.
+any other, so nothing is read again while the ring is disabled. The outcome
+of each descriptor therefore depends only on the responses to its own beats,
+never on how descriptors were grouped into reads.
 
 4.3 Completion ring
 -------------------
@@ -385,7 +399,7 @@ written                                          as it was when the record was t
 IRQ_STATUS bit cleared while its condition       The bit stays set (section 6)
 holds
 Register read in the cycle a write takes         Either the old or the new value is
-effect                                           returned; the order is free.
+effect                                           returned. The order is free.
 Two decode jobs on one HARQ buffer               The later job reads the data written back
                                                  by the earlier job. No read of the later
                                                  job starts before the last write
@@ -524,8 +538,8 @@ Code  Transfer
 A job ends with its first failed transfer, and every transfer of a job starts
 only after the earlier ones have succeeded, except for the pairs listed
 below, which run together. The table read of a table-mode decode job comes
-before its input LLR and HARQ reads (section 8.6). When both transfers of such a pair fail, DETAIL
-is given as in the table. It never names a transfer that did not fail, and
+before its input LLR and HARQ reads (section 8.6). When both transfers of
+such a pair fail, DETAIL is given as in the table. It never names a transfer that did not fail, and
 bits 5:4 always hold the response of the transfer that bits 3:0 name.
 
 =======================================  ========================================
