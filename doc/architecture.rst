@@ -130,8 +130,7 @@ that takes two multiplier bits per cycle and a binary GCD unit that halves a
 difference in the step that forms it. The result is ready at most 30 cycles
 after the checker takes its descriptor (``make test-jq``, every legal K), and
 the test fails above 97 cycles, the limit at which three checkers still pass
-one job every 33.2 cycles. Results are
-taken in the same rotation, so jobs of one ring stay in descriptor order, and
+one job every 33.2 cycles. Results are taken in the same rotation, so jobs of one ring stay in descriptor order, and
 the checker holding the oldest job drives the ring's job port directly.
 Because each ring has its own queue, room and checkers, a job waiting for the
 decoder never holds back an encode job, and the reverse.
@@ -351,9 +350,9 @@ accepted. The input read of a combining job is requested together with the
 first HARQ read, as soon as ``ptd_derm_setup`` has the start position (about
 six cycles after the job is taken). Requested alone, the input would take all
 eight open bursts, and the R channel would idle while the first HARQ bursts
-waited for a free one. At K = 6,144 and rate 1/3 the
-load stage of a combining job takes about 2,200 cycles: 1,154 beats over R
-behind a 200-cycle memory, then the write-back of 577 beats and its last
+waited for a free one. At K = 6,144 and rate 1/3 the load stage of a
+combining job takes about 2,200 cycles. It reads 1,154 beats over R behind a
+200-cycle memory and then writes back 577 beats and waits for the last
 response (about 825 cycles). This is hidden behind the previous job's decode
 of about 5,000 cycles.
 
@@ -411,8 +410,8 @@ half-iteration's factor, rounded and saturated to 7 bits.
 pooled boundary-metric store and the tail unit. A two-entry buffer on the
 extrinsic read input and another on the write output let the engines' enable
 be decided one cycle ahead, so every engine sees a registered enable of its
-own instead of a handshake that fans out to about 3,300 flops per engine. Engine w reads one row per
-field every 16 cycles from its window's banks. The boundary stores of the
+own instead of a handshake that fans out to about 3,300 flops per engine.
+Engine w reads one row per field every 16 cycles from its window's banks. The boundary stores of the
 engines form one pool of 24 entries per engine and constituent, and window w
 uses the entries of engines w·8/M to (w+1)·8/M - 1 by sub-window index. The
 window-edge backward metrics are kept in two copies that alternate by
@@ -457,8 +456,7 @@ before, because interleaved reads can touch any address. A token that failed
 after set-up is passed on with a ``job_drop`` pulse, which frees the set-up
 shadow that the AGU holds for it. A token whose HARQ write-back is still
 running (section 5) is decoded normally and held at the end until
-``wb_note`` has arrived. It counts sign flips
-for the stability stop and checks the CRC of the previous half-iteration's
+``wb_note`` has arrived. It counts sign flips for the stability stop and checks the CRC of the previous half-iteration's
 decisions at 64 bits per cycle while the next half-iteration runs. A
 hard-decision set handed to the output stage stays reserved until the output
 stage has read it.
