@@ -130,8 +130,9 @@ that takes two multiplier bits per cycle and a binary GCD unit that halves a
 difference in the step that forms it. The result is ready at most 30 cycles
 after the checker takes its descriptor (``make test-jq``, every legal K), and
 the test fails above 97 cycles, the limit at which three checkers still pass
-one job every 33.2 cycles. Results are taken in the same rotation, so jobs of one ring stay in descriptor order, and
-the checker holding the oldest job drives the ring's job port directly.
+one job every 33.2 cycles. Results are taken in the same rotation, so jobs of
+one ring stay in descriptor order, and the checker holding the oldest job
+drives the ring's job port directly.
 Because each ring has its own queue, room and checkers, a job waiting for the
 decoder never holds back an encode job, and the reverse.
 
@@ -411,12 +412,13 @@ pooled boundary-metric store and the tail unit. A two-entry buffer on the
 extrinsic read input and another on the write output let the engines' enable
 be decided one cycle ahead, so every engine sees a registered enable of its
 own instead of a handshake that fans out to about 3,300 flops per engine.
-Engine w reads one row per field every 16 cycles from its window's banks. The boundary stores of the
-engines form one pool of 24 entries per engine and constituent, and window w
-uses the entries of engines w·8/M to (w+1)·8/M - 1 by sub-window index. The
-window-edge backward metrics are kept in two copies that alternate by
-iteration, because engine w+1 writes them early in a half-iteration and engine
-w reads them at its end.
+Engine w reads one row per field every 16 cycles from its window's banks.
+
+The boundary stores of the engines form one pool of 24 entries per engine and
+constituent, and window w uses the entries of engines w·8/M to (w+1)·8/M - 1
+by sub-window index. The window-edge backward metrics are kept in two copies
+that alternate by iteration, because engine w+1 writes them early in a
+half-iteration and engine w reads them at its end.
 
 6.3 Interleaver and extrinsic store
 -----------------------------------
@@ -456,8 +458,9 @@ before, because interleaved reads can touch any address. A token that failed
 after set-up is passed on with a ``job_drop`` pulse, which frees the set-up
 shadow that the AGU holds for it. A token whose HARQ write-back is still
 running (section 5) is decoded normally and held at the end until
-``wb_note`` has arrived. It counts sign flips for the stability stop and checks the CRC of the previous half-iteration's
-decisions at 64 bits per cycle while the next half-iteration runs. A
+``wb_note`` has arrived. The unit counts sign flips for the stability stop
+and checks the CRC of the previous half-iteration's decisions at 64 bits per
+cycle while the next half-iteration runs. A
 hard-decision set handed to the output stage stays reserved until the output
 stage has read it.
 
@@ -539,8 +542,9 @@ The input bits sit in a ring of 64 rows of 256 bits, kept once in natural
 order and twice split into eight banks by bit address mod 8. A job of K bits
 takes ceil(K/256) consecutive rows, modulo 64, from a base row that travels
 in its token. Rows are taken when the read is requested and given back in job
-order when the job passes the encode stage: after the lanes have read its
-last group, or, for a job whose read failed, when the encode stage skips it.
+order when the job passes the encode stage. That is after the lanes have
+read its last group or, for a job whose read failed, when the encode stage
+skips it.
 A skip waits until the lanes are idle, so the rows of every earlier job are
 back first. A job at K = 504 takes 2 rows and one at K = 6,144 takes 24, so
 the ring holds up to 32 small jobs or two large ones and a third being read.
