@@ -1,5 +1,5 @@
 .. =============================================================================
-.. design_review.rst : faults found in the plan and their fixes
+.. design_review.rst : faults found in the architecture and their fixes
 .. =============================================================================
 
 #########################
@@ -9,17 +9,18 @@ Pinios-TDEC Design Review
 1. Scope
 ========
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported only faults that they could show with a failing case. A second
-reading of the plan against the requirements added the cases of section 3.
-Each fault changed the architecture as stated below, and the table names the
-test or run that covers it. Every named run passes in ``make test``.
+Concrete cases were worked through the architecture before the design work,
+using only the requirements and the architecture itself. A fault is listed
+only when a case fails on it. The cases of section 3 were added when the
+architecture was checked against the requirements a second time. Each fault
+changed the architecture as stated in its row, and the last column names the
+test or run that covers it. Every named run passes in ``make test`` except
+``throughput_harq``, which misses its rate floor (R13).
 
-2. First review
-===============
+2. Base architecture
+====================
 
-The faults of the first review are listed below.
+The faults found in the base architecture are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -116,10 +117,11 @@ The faults of the first review are listed below.
      - Bound checker in every SISO test; ``make test-siso`` runs saturated
        inputs on feedback 0x9 with feedforward 0xB and on 0xD with 0xB.
 
-3. Second reading
-=================
+3. Base architecture against the requirements
+=============================================
 
-The cases of the second reading are listed below.
+The faults found by checking the architecture against the requirements are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -173,12 +175,13 @@ The cases of the second reading are listed below.
      - Top-level runs ``dma_err_input`` and ``dma_err_harq_wb`` check the
        field.
 
-4. Review of the pipelined fetch, DMA and encode paths
-======================================================
+4. Pipelined fetch, DMA and encode paths
+========================================
 
-The redesign of descriptor prefetch, pipelined completion records, DMA clients
-with several transfers in flight and overlapped encode jobs was reviewed in
-the same way before it was built. The faults found are listed below.
+Cases were worked in the same way through the redesign of descriptor
+prefetch, pipelined completion records, DMA clients with several transfers
+in flight and overlapped encode jobs before it was built. The faults found
+are listed below.
 
 .. list-table::
    :header-rows: 1
