@@ -37,11 +37,11 @@ The faults found in the base architecture are listed below.
        two sub-banks, so a rate-1/3 load takes about 6,144 cycles against a
        5,008-cycle decode.
      - High
-     - The channel store has its own map: rows of 32 steps of one field, banked
-       by window group, written whole by a row assembler. Each engine reads one
-       row per field every 16 cycles.
+     - The channel store has its own map. Each row holds 32 steps of one
+       field, rows are banked by window group, and a row assembler writes
+       them whole. Each engine reads one row per field every 16 cycles.
      - ``make test-derm`` measures the first pass at K = 6,144, rate 1/3 (583
-       cycles); top-level run ``throughput``.
+       cycles). The top-level run is ``throughput``.
    * - R2
      - A boundary store of 24 entries per engine aliases at K = 3,080 with
        automatic M (25 sub-windows per window), K = 6,136 with M = 4 (48) and
@@ -49,8 +49,9 @@ The faults found in the base architecture are listed below.
      - High
      - The eight engines' stores form one pool. Window w uses the stores of
        engines w·8/M to (w+1)·8/M - 1 by sub-window index.
-     - Top-level bit-exact runs ``k3080_mauto``, ``k6136_m4`` and ``k6144_m1``;
-       ``make test-array`` runs the same sizes against the model.
+     - Top-level bit-exact runs ``k3080_mauto``, ``k6136_m4`` and
+       ``k6144_m1``. ``make test-array`` runs the same sizes against the
+       model.
    * - R3
      - At K = 6,144, M = 8, half-iteration 2, engine w+1 overwrites the
        window-edge backward metric in cycles 16 to 31 and engine w reads it near
@@ -59,7 +60,7 @@ The faults found in the base architecture are listed below.
      - The window-edge entries are kept in two copies that alternate by
        iteration.
      - Top-level bit-exact runs ``k6144_m8`` and ``k40_m4`` (eight
-       iterations); ``make test-array`` run ``pool``.
+       iterations), and the ``make test-array`` run ``pool``.
    * - R4
      - Job n (memory 3, polynomials 13/15) finishes its last sub-window while
        job n+1 (memory 2, 7/5) starts with one set of labels, tail metrics and
@@ -69,13 +70,13 @@ The faults found in the base architecture are listed below.
        configuration is prepared in a shadow copy during its load stage.
      - Top-level run ``backtoback``.
    * - R5
-     - SLVERR or DECERR on a completion-record write: only that record could
-       deliver the error. Retrying loops forever, skipping leaves a stale phase
-       bit.
+     - SLVERR or DECERR on a completion-record write. Only that record could
+       deliver the error. A retry loops forever, and a skip leaves a stale
+       phase bit.
      - High
-     - Sticky CPL_ERR register with ring index and response, interrupt at once,
-       completion holds until software clears the error, then the record is
-       written again.
+     - A sticky CPL_ERR register holds the ring index and the response, and
+       the interrupt is raised at once. Completion holds until software
+       clears the error, and then the record is written again.
      - Top-level runs ``cpl_write_err`` and ``cpl_write_error``.
    * - R6
      - Job n (K = 40, HARQ combine) reserves output set 0 and then fails its HARQ
@@ -101,10 +102,12 @@ The faults found in the base architecture are listed below.
        record says so (HARQ_STATE).
      - Top-level run ``dma_err_input``.
    * - R9
-     - QPP start values by repeated addition: reaching pi(7S) at K = 6,144
-       takes 2,688 additions, about 1,900 cycles exposed on the first job.
+     - QPP start values are formed by repeated addition. Reaching pi(7S) at
+       K = 6,144 takes 2,688 additions, about 1,900 cycles exposed on the
+       first job.
      - High
-     - Stride-S recursion with a few serial modular products, under 100 cycles.
+     - The start values come from a stride-S recursion with a few serial
+       modular products, in under 100 cycles.
      - ``make test-agu`` checks the start values over every legal K and M and
        their cycle count.
    * - R10
@@ -114,8 +117,9 @@ The faults found in the base architecture are listed below.
      - Ls + La is saturated to 7 bits before the branch metrics, so the metric
        spread is at most 282 and the candidate spread at most 470. The
        candidate spread is asserted.
-     - Bound checker in every SISO test; ``make test-siso`` runs saturated
-       inputs on feedback 0x9 with feedforward 0xB and on 0xD with 0xB.
+     - The bound checker runs in every SISO test. ``make test-siso`` runs
+       saturated inputs on feedback 0x9 with feedforward 0xB and on 0xD with
+       0xB.
 
 3. Base architecture against the requirements
 =============================================
@@ -142,9 +146,10 @@ listed below.
        9.5), which bounds the worst candidate difference at 506.
      - ``make test-siso`` runs this case with the spread checker.
    * - C2
-     - Count and timer interrupt causes read as sticky events: software that
+     - Count and timer interrupt causes read as sticky events. Software that
        writes the consumer index and is preempted before clearing the status
-       bits clears the notice of four newer records and sleeps with them unread.
+       bits clears the notice of four newer records and sleeps with them
+       unread.
      - High
      - The causes are levels over unacknowledged records, and clearing a status
        bit while its condition holds leaves it set (interface specification,
