@@ -94,7 +94,7 @@ The faults found in the base architecture are listed below.
      - The load stage ends only after the last HARQ write response.
      - Top-level run ``harq_store_combine`` with reordering across IDs.
    * - R8
-     - HARQ combine with SLVERR on input burst 10 of 19 (or BAD_TABLE): the
+     - HARQ combine with SLVERR on input burst 10 of 19 (or BAD_TABLE). The
        lower part of the HARQ buffer is combined and the rest is not.
      - Medium
      - Write-back happens only after every read and the table check succeeded,
@@ -205,7 +205,7 @@ are listed below.
      - The check latency at K = 504 is measured and the checker count is sized
        from it, so that checkers times 33.2 cycles exceed the latency.
      - ``make test-jq`` measures the check latency and fails above 97 cycles
-       (``tb_jq_check``); top-level run ``enc_stream_k504``.
+       (``tb_jq_check``). The top-level run is ``enc_stream_k504``.
    * - R12
      - Bursts split at every 1 KiB boundary. With an encode ring at BASE =
        0x1_0080 and packed input and output buffers, every 8-descriptor read
@@ -215,7 +215,8 @@ are listed below.
      - A burst is split only where the 4 KiB rule or the 32-beat limit
        requires it. The stream runs state their buffer layout, and one run
        uses a packed layout.
-     - ``make test-dma`` (burst boundaries); top-level encode stream runs.
+     - ``make test-dma`` (burst boundaries) and the top-level encode stream
+       runs.
    * - R13
      - HARQ combine throughput counted from the first doorbell. The first
        job's 577 extra read beats alone give 22,490 cycles for four jobs (1.093
@@ -238,19 +239,19 @@ are listed below.
      - While CPL_ERR.VALID is set, records from CPL_ERR_INDEX on can show the
        current phase, so software bounds its scan by CPL_PROD. A CPL_CONS
        write beyond CPL_PROD is specified.
-     - ``make test-jq`` (``test_cpl_error_inflight``: an eight-record write
-       fails after its first half landed, and a CPL_CONS write past CPL_PROD
-       is ignored).
+     - ``make test-jq`` (``test_cpl_error_inflight``). An eight-record write
+       fails after its first half has landed, and a CPL_CONS write past
+       CPL_PROD is ignored.
    * - R15
      - Two record transfers in flight both fail, and software clears
-       CPL_ERR.VALID between the two responses. One rule of the plan sets
-       CPL_ERR again, another ignores the response.
+       CPL_ERR.VALID between the two responses. One rule of the architecture
+       sets CPL_ERR again, and another ignores the response.
      - Low
      - Responses to writes issued before the retry never change CPL_ERR. The
        retry starts when VALID is clear and the last such response has
        returned.
-     - ``make test-jq`` (``test_cpl_error_inflight``: the second of three
-       record writes in flight fails).
+     - ``make test-jq`` (``test_cpl_error_inflight``), in which the second of
+       three record writes in flight fails.
    * - R16
      - An encoder input-read error frees the job's input rows at once. At K =
        6,144 the rows are then handed to a later job and overwrite the input
@@ -258,29 +259,29 @@ are listed below.
      - Medium
      - The rows of a failed job are returned in job order, when the job
        passes the encode stage.
-     - ``make test-enc`` (``rows``: input-read errors between K = 6,144 jobs
-       that fill the input ring).
+     - ``make test-enc`` (``rows``) places input-read errors between
+       K = 6,144 jobs that fill the input ring.
    * - R17
      - An encoder table-read error was not specified. The lanes wait for table
        entries that never come and the encode ring hangs.
      - Medium
      - The job skips its remaining groups, frees its resources in order and
        completes with DMA_ERR and the table-load transfer code.
-     - ``make test-enc`` (``tblerr``: table-read errors early and late, each
-       with QPP jobs queued behind).
+     - ``make test-enc`` (``tblerr``) places table-read errors early and
+       late, each with QPP jobs queued behind.
    * - R18
      - The encoder part allowed 16 output writes in flight against the DMA
        encoder-output client's 8 transfer slots.
      - Low
-     - One figure, 8, in the specification and in the budget.
-     - ``make test-enc``; top-level encode stream runs.
+     - The specification and the budget give one figure, 8.
+     - ``make test-enc`` and the top-level encode stream runs.
    * - R19
      - The ordering table still used CPL_CONS at the time of the record write,
        while the pipelined completion checks it when the record is taken.
      - Low
      - The ordering row follows the taking-time rule.
-     - ``make test-jq`` (``test_cpl_full_inflight``: full completion ring with
-       records in flight).
+     - ``make test-jq`` (``test_cpl_full_inflight``) fills the completion
+       ring with records in flight.
    * - R20
      - After an accepted BASE write with fetch index 5, software writes PROD =
        3 and the fetch reads eight unwritten slots from index 5 of the moved
@@ -302,8 +303,8 @@ are listed below.
        both. Its token goes to the decoder when every read has succeeded, and
        the write-back reads the copy in the other half. The loader takes no
        new job before the last write response.
-     - Top-level runs ``throughput_harq`` and ``harq_store_combine``;
-       ``make test-derm`` (tokens passed on before their write-back).
+     - Top-level runs ``throughput_harq`` and ``harq_store_combine``.
+       ``make test-derm`` covers tokens passed on before their write-back.
    * - R22
      - Write-back SLVERR of job 0 while job 0 already decodes. The token
        reserves its hard-decision set at the end of the decode, the output
@@ -314,7 +315,7 @@ are listed below.
        arrives. A failed write-back makes the token DMA_ERR with the
        write-back code and HARQ_STATE 2, reserves no set and still releases
        the channel half.
-     - Top-level run ``dma_err_harq_wb_early``; ``make test-derm``
+     - Top-level run ``dma_err_harq_wb_early`` and ``make test-derm``
        (``harq_wr_err_early``).
    * - R23
      - A QPP token leaves the AGU when its start-value preparation begins.
@@ -372,8 +373,8 @@ specification.
        burst that is already in the two-entry address queue is still
        requested, so section 2.4 now allows at most one burst of a failed
        transfer after its error response.
-     - Top-level run ``dma_err_early_lat``; assertion ``no_grant_on_error``
-       in both DMA client checkers.
+     - Top-level run ``dma_err_early_lat``. The assertion
+       ``no_grant_on_error`` is in both DMA client checkers.
    * - R25
      - Table-mode encode job. The encoder reads the interleaver table on read
        ID 4, while the ID table of section 2.4 gave the table to ID 3.
@@ -463,7 +464,7 @@ it. They are listed below.
        takes each burst as a write and fails on a burst of more than eight
        records or across a boundary.
      - Top-level runs ``cpl_page_ref`` and ``cpl_page_ref_min``
-       (``+irq_ref``, 16 pairs of writes that meet at the boundary, then a
-       failed write at the boundary that CPL_ERR_INDEX must name); assertion
-       ``write_in_page`` in ``ptd_job_queue_chk``; ``make test-jq``
-       (``test_cpl_page``).
+       (``+irq_ref``) run 16 pairs of writes that meet at the boundary and
+       then a failed write at the boundary, which CPL_ERR_INDEX must name. The
+       assertion ``write_in_page`` in ``ptd_job_queue_chk`` and
+       ``make test-jq`` (``test_cpl_page``) cover the same rule.
