@@ -15,7 +15,7 @@ only when a case fails on it. The cases of section 3 were added when the
 architecture was checked against the requirements a second time. Each fault
 changed the architecture as stated in its row, and the last column names the
 test or run that covers it. Every named run passes in ``make test`` except
-``throughput_harq``, which misses its rate floor (R13).
+``throughput_harq``, a known failure that misses its rate floor (R13).
 
 2. Base architecture
 ====================
