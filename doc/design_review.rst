@@ -1,5 +1,5 @@
 .. =============================================================================
-.. design_review.rst : faults found in the plan and their fixes
+.. design_review.rst : faults found in the architecture and their fixes
 .. =============================================================================
 
 #########################
@@ -9,17 +9,18 @@ Pinios-TDEC Design Review
 1. Scope
 ========
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported only faults that they could show with a failing case. A second
-reading of the plan against the requirements added the cases of section 3.
-Each fault changed the architecture as stated below, and the table names the
-test or run that covers it. Every named run passes in ``make test``.
+Concrete cases were worked through the architecture before the design work,
+using only the requirements and the architecture itself. A fault is listed
+only when a case fails on it. The cases of section 3 were added when the
+architecture was checked against the requirements a second time. Each fault
+changed the architecture as stated in its row, and the last column names the
+test or run that covers it. Every named run passes in ``make test`` except
+``throughput_harq``, a known failure that misses its rate floor (R13).
 
-2. First review
-===============
+2. Base architecture
+====================
 
-The faults of the first review are listed below.
+The faults found in the base architecture are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -36,11 +37,11 @@ The faults of the first review are listed below.
        two sub-banks, so a rate-1/3 load takes about 6,144 cycles against a
        5,008-cycle decode.
      - High
-     - The channel store has its own map: rows of 32 steps of one field, banked
-       by window group, written whole by a row assembler. Each engine reads one
-       row per field every 16 cycles.
+     - The channel store has its own map. Each row holds 32 steps of one
+       field, rows are banked by window group, and a row assembler writes
+       them whole. Each engine reads one row per field every 16 cycles.
      - ``make test-derm`` measures the first pass at K = 6,144, rate 1/3 (583
-       cycles); top-level run ``throughput``.
+       cycles). The top-level run is ``throughput``.
    * - R2
      - A boundary store of 24 entries per engine aliases at K = 3,080 with
        automatic M (25 sub-windows per window), K = 6,136 with M = 4 (48) and
@@ -48,8 +49,9 @@ The faults of the first review are listed below.
      - High
      - The eight engines' stores form one pool. Window w uses the stores of
        engines w·8/M to (w+1)·8/M - 1 by sub-window index.
-     - Top-level bit-exact runs ``k3080_mauto``, ``k6136_m4`` and ``k6144_m1``;
-       ``make test-array`` runs the same sizes against the model.
+     - Top-level bit-exact runs ``k3080_mauto``, ``k6136_m4`` and
+       ``k6144_m1``. ``make test-array`` runs the same sizes against the
+       model.
    * - R3
      - At K = 6,144, M = 8, half-iteration 2, engine w+1 overwrites the
        window-edge backward metric in cycles 16 to 31 and engine w reads it near
@@ -58,7 +60,7 @@ The faults of the first review are listed below.
      - The window-edge entries are kept in two copies that alternate by
        iteration.
      - Top-level bit-exact runs ``k6144_m8`` and ``k40_m4`` (eight
-       iterations); ``make test-array`` run ``pool``.
+       iterations), and the ``make test-array`` run ``pool``.
    * - R4
      - Job n (memory 3, polynomials 13/15) finishes its last sub-window while
        job n+1 (memory 2, 7/5) starts with one set of labels, tail metrics and
@@ -68,13 +70,13 @@ The faults of the first review are listed below.
        configuration is prepared in a shadow copy during its load stage.
      - Top-level run ``backtoback``.
    * - R5
-     - SLVERR or DECERR on a completion-record write: only that record could
-       deliver the error. Retrying loops forever, skipping leaves a stale phase
-       bit.
+     - SLVERR or DECERR on a completion-record write. Only that record could
+       deliver the error. A retry loops forever, and a skip leaves a stale
+       phase bit.
      - High
-     - Sticky CPL_ERR register with ring index and response, interrupt at once,
-       completion holds until software clears the error, then the record is
-       written again.
+     - A sticky CPL_ERR register holds the ring index and the response, and
+       the interrupt is raised at once. Completion holds until software
+       clears the error, and then the record is written again.
      - Top-level runs ``cpl_write_err`` and ``cpl_write_error``.
    * - R6
      - Job n (K = 40, HARQ combine) reserves output set 0 and then fails its HARQ
@@ -92,7 +94,7 @@ The faults of the first review are listed below.
      - The load stage ends only after the last HARQ write response.
      - Top-level run ``harq_store_combine`` with reordering across IDs.
    * - R8
-     - HARQ combine with SLVERR on input burst 10 of 19 (or BAD_TABLE): the
+     - HARQ combine with SLVERR on input burst 10 of 19 (or BAD_TABLE). The
        lower part of the HARQ buffer is combined and the rest is not.
      - Medium
      - Write-back happens only after every read and the table check succeeded,
@@ -100,10 +102,12 @@ The faults of the first review are listed below.
        record says so (HARQ_STATE).
      - Top-level run ``dma_err_input``.
    * - R9
-     - QPP start values by repeated addition: reaching pi(7S) at K = 6,144
-       takes 2,688 additions, about 1,900 cycles exposed on the first job.
+     - QPP start values are formed by repeated addition. Reaching pi(7S) at
+       K = 6,144 takes 2,688 additions, about 1,900 cycles exposed on the
+       first job.
      - High
-     - Stride-S recursion with a few serial modular products, under 100 cycles.
+     - The start values come from a stride-S recursion with a few serial
+       modular products, in under 100 cycles.
      - ``make test-agu`` checks the start values over every legal K and M and
        their cycle count.
    * - R10
@@ -113,13 +117,15 @@ The faults of the first review are listed below.
      - Ls + La is saturated to 7 bits before the branch metrics, so the metric
        spread is at most 282 and the candidate spread at most 470. The
        candidate spread is asserted.
-     - Bound checker in every SISO test; ``make test-siso`` runs saturated
-       inputs on feedback 0x9 with feedforward 0xB and on 0xD with 0xB.
+     - The bound checker runs in every SISO test. ``make test-siso`` runs
+       saturated inputs on feedback 0x9 with feedforward 0xB and on 0xD with
+       0xB.
 
-3. Second reading
-=================
+3. Base architecture against the requirements
+=============================================
 
-The cases of the second reading are listed below.
+The faults found by checking the architecture against the requirements are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -140,9 +146,10 @@ The cases of the second reading are listed below.
        9.5), which bounds the worst candidate difference at 506.
      - ``make test-siso`` runs this case with the spread checker.
    * - C2
-     - Count and timer interrupt causes read as sticky events: software that
+     - Count and timer interrupt causes read as sticky events. Software that
        writes the consumer index and is preempted before clearing the status
-       bits clears the notice of four newer records and sleeps with them unread.
+       bits clears the notice of four newer records and sleeps with them
+       unread.
      - High
      - The causes are levels over unacknowledged records, and clearing a status
        bit while its condition holds leaves it set (interface specification,
@@ -173,12 +180,13 @@ The cases of the second reading are listed below.
      - Top-level runs ``dma_err_input`` and ``dma_err_harq_wb`` check the
        field.
 
-4. Review of the pipelined fetch, DMA and encode paths
-======================================================
+4. Pipelined fetch, DMA and encode paths
+========================================
 
-The redesign of descriptor prefetch, pipelined completion records, DMA clients
-with several transfers in flight and overlapped encode jobs was reviewed in
-the same way before it was built. The faults found are listed below.
+Cases were worked in the same way through the redesign of descriptor
+prefetch, pipelined completion records, DMA clients with several transfers
+in flight and overlapped encode jobs before it was built. The faults found
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +205,7 @@ the same way before it was built. The faults found are listed below.
      - The check latency at K = 504 is measured and the checker count is sized
        from it, so that checkers times 33.2 cycles exceed the latency.
      - ``make test-jq`` measures the check latency and fails above 97 cycles
-       (``tb_jq_check``); top-level run ``enc_stream_k504``.
+       (``tb_jq_check``). The top-level run is ``enc_stream_k504``.
    * - R12
      - Bursts split at every 1 KiB boundary. With an encode ring at BASE =
        0x1_0080 and packed input and output buffers, every 8-descriptor read
@@ -207,7 +215,8 @@ the same way before it was built. The faults found are listed below.
      - A burst is split only where the 4 KiB rule or the 32-beat limit
        requires it. The stream runs state their buffer layout, and one run
        uses a packed layout.
-     - ``make test-dma`` (burst boundaries); top-level encode stream runs.
+     - ``make test-dma`` (burst boundaries) and the top-level encode stream
+       runs.
    * - R13
      - HARQ combine throughput counted from the first doorbell. The first
        job's 577 extra read beats alone give 22,490 cycles for four jobs (1.093
@@ -230,19 +239,19 @@ the same way before it was built. The faults found are listed below.
      - While CPL_ERR.VALID is set, records from CPL_ERR_INDEX on can show the
        current phase, so software bounds its scan by CPL_PROD. A CPL_CONS
        write beyond CPL_PROD is specified.
-     - ``make test-jq`` (``test_cpl_error_inflight``: an eight-record write
-       fails after its first half landed, and a CPL_CONS write past CPL_PROD
-       is ignored).
+     - ``make test-jq`` (``test_cpl_error_inflight``). An eight-record write
+       fails after its first half has landed, and a CPL_CONS write past
+       CPL_PROD is ignored.
    * - R15
      - Two record transfers in flight both fail, and software clears
-       CPL_ERR.VALID between the two responses. One rule of the plan sets
-       CPL_ERR again, another ignores the response.
+       CPL_ERR.VALID between the two responses. One rule of the architecture
+       sets CPL_ERR again, and another ignores the response.
      - Low
      - Responses to writes issued before the retry never change CPL_ERR. The
        retry starts when VALID is clear and the last such response has
        returned.
-     - ``make test-jq`` (``test_cpl_error_inflight``: the second of three
-       record writes in flight fails).
+     - ``make test-jq`` (``test_cpl_error_inflight``), in which the second of
+       three record writes in flight fails.
    * - R16
      - An encoder input-read error frees the job's input rows at once. At K =
        6,144 the rows are then handed to a later job and overwrite the input
@@ -250,29 +259,29 @@ the same way before it was built. The faults found are listed below.
      - Medium
      - The rows of a failed job are returned in job order, when the job
        passes the encode stage.
-     - ``make test-enc`` (``rows``: input-read errors between K = 6,144 jobs
-       that fill the input ring).
+     - ``make test-enc`` (``rows``) places input-read errors between
+       K = 6,144 jobs that fill the input ring.
    * - R17
      - An encoder table-read error was not specified. The lanes wait for table
        entries that never come and the encode ring hangs.
      - Medium
      - The job skips its remaining groups, frees its resources in order and
        completes with DMA_ERR and the table-load transfer code.
-     - ``make test-enc`` (``tblerr``: table-read errors early and late, each
-       with QPP jobs queued behind).
+     - ``make test-enc`` (``tblerr``) places table-read errors early and
+       late, each with QPP jobs queued behind.
    * - R18
      - The encoder part allowed 16 output writes in flight against the DMA
        encoder-output client's 8 transfer slots.
      - Low
-     - One figure, 8, in the specification and in the budget.
-     - ``make test-enc``; top-level encode stream runs.
+     - The specification and the budget give one figure, 8.
+     - ``make test-enc`` and the top-level encode stream runs.
    * - R19
      - The ordering table still used CPL_CONS at the time of the record write,
        while the pipelined completion checks it when the record is taken.
      - Low
      - The ordering row follows the taking-time rule.
-     - ``make test-jq`` (``test_cpl_full_inflight``: full completion ring with
-       records in flight).
+     - ``make test-jq`` (``test_cpl_full_inflight``) fills the completion
+       ring with records in flight.
    * - R20
      - After an accepted BASE write with fetch index 5, software writes PROD =
        3 and the fetch reads eight unwritten slots from index 5 of the moved
@@ -294,8 +303,8 @@ the same way before it was built. The faults found are listed below.
        both. Its token goes to the decoder when every read has succeeded, and
        the write-back reads the copy in the other half. The loader takes no
        new job before the last write response.
-     - Top-level runs ``throughput_harq`` and ``harq_store_combine``;
-       ``make test-derm`` (tokens passed on before their write-back).
+     - Top-level runs ``throughput_harq`` and ``harq_store_combine``.
+       ``make test-derm`` covers tokens passed on before their write-back.
    * - R22
      - Write-back SLVERR of job 0 while job 0 already decodes. The token
        reserves its hard-decision set at the end of the decode, the output
@@ -306,7 +315,7 @@ the same way before it was built. The faults found are listed below.
        arrives. A failed write-back makes the token DMA_ERR with the
        write-back code and HARQ_STATE 2, reserves no set and still releases
        the channel half.
-     - Top-level run ``dma_err_harq_wb_early``; ``make test-derm``
+     - Top-level run ``dma_err_harq_wb_early`` and ``make test-derm``
        (``harq_wr_err_early``).
    * - R23
      - A QPP token leaves the AGU when its start-value preparation begins.
@@ -364,8 +373,8 @@ specification.
        burst that is already in the two-entry address queue is still
        requested, so section 2.4 now allows at most one burst of a failed
        transfer after its error response.
-     - Top-level run ``dma_err_early_lat``; assertion ``no_grant_on_error``
-       in both DMA client checkers.
+     - Top-level run ``dma_err_early_lat``. The assertion
+       ``no_grant_on_error`` is in both DMA client checkers.
    * - R25
      - Table-mode encode job. The encoder reads the interleaver table on read
        ID 4, while the ID table of section 2.4 gave the table to ID 3.
@@ -455,7 +464,7 @@ it. They are listed below.
        takes each burst as a write and fails on a burst of more than eight
        records or across a boundary.
      - Top-level runs ``cpl_page_ref`` and ``cpl_page_ref_min``
-       (``+irq_ref``, 16 pairs of writes that meet at the boundary, then a
-       failed write at the boundary that CPL_ERR_INDEX must name); assertion
-       ``write_in_page`` in ``ptd_job_queue_chk``; ``make test-jq``
-       (``test_cpl_page``).
+       (``+irq_ref``) run 16 pairs of writes that meet at the boundary and
+       then a failed write at the boundary, which CPL_ERR_INDEX must name. The
+       assertion ``write_in_page`` in ``ptd_job_queue_chk`` and
+       ``make test-jq`` (``test_cpl_page``) cover the same rule.
