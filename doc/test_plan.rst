@@ -968,6 +968,28 @@ With ``+irq_ref`` added it stops in cycle 8401 with the failure text of
 interrupt reference that follows an unknown STATUS.BUSY does not yet name
 the event that made it unknown.
 
+1.8 Rules without a check
+-------------------------
+
+The rules of the interface specification below have no check in the
+testbenches, the model or the bound checkers that would fail if the design
+broke them. They are listed with the reason and the run that could check
+them.
+
+========================================  =======  ==================================================
+Rule                                      Section  Reason and possible check
+========================================  =======  ==================================================
+At most four descriptor reads in flight   4.1      ``ptd_jq_fetch_chk`` takes its transfer limit from
+                                                   the design parameter, and ``tb_jq`` records the
+                                                   largest number of open reads without comparing it.
+                                                   A port count of ID 0 reads in ``test-top`` or a
+                                                   bound of 4 in ``tb_jq`` could check it.
+The first HARQ read transfer of a         2.4      ``ptd_axi_mgr_chk`` accepts the two transfers in
+combining job covers HARQ_ADDR + P to              either order, and it matches their start only to
+Ncb - 1, the second HARQ_ADDR to P - 1             the 32-byte beat. A check of transfer order on ID
+                                                   2 in the manager checker could check it.
+========================================  =======  ==================================================
+
 2. Coverage measurement
 =======================
 
