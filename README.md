@@ -400,8 +400,11 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   descriptors read before an accepted BASE or SIZE write, reads of the
   write-one-to-clear registers having no side effects, alternation of
   descriptor reads between the two rings, at most four descriptor reads in
-  flight, and the split of a combining job's HARQ read at P. Some of these
-  may be checked by the existing runs.
+  flight, and the split of a combining job's HARQ read at P. Of these, the
+  limit of four descriptor reads and the order of the two parts of a split
+  HARQ read are confirmed to have no check (Test Plan section 1.8), and the
+  alternation of the rings is checked by `test_alternation` of the job-queue
+  bench and `test_db_during_fetch` at the top level.
 * The testbench weaknesses below are known and not fixed.
   - A reset in the middle of a half-iteration is placed by timing only,
     because the testbench watches the ports only.
