@@ -27,6 +27,8 @@ module ptd_axi_mgr_chk
   localparam int unsigned WR = 1;
   localparam int unsigned DESC_BEATS = DESC_BYTES / STRB_W;
   localparam int unsigned OPEN_WAIT = 2000;
+  localparam int unsigned DESC_READS = 4;
+  localparam int unsigned DESC_READ_BEATS = 8 * DESC_BEATS;
 
   typedef logic [STRB_W-1:0] strb_t;
 
@@ -53,30 +55,38 @@ module ptd_axi_mgr_chk
     logic            known;
   } wburst_t;
 
+  // Two transfers of one job that follow each other on one read ID. A
+  // transfer with no second part has zero second bytes.
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    buffer_t         first;
+    buffer_t         second;
+  } pair_t;
+
   // ===========================================================================
   // State
   // ===========================================================================
-  buffer_t                            pending       [  2] [IDS] [$];
-  buffer_t                            candidates    [  2] [IDS] [$];
-  issued_t                            issued        [  2] [IDS] [$];
-  wburst_t                            aw_queue      [  $];
-  strb_t                              w_queue       [  $];
+  buffer_t                            pending         [  2] [IDS] [$];
+  buffer_t                            candidates      [  2] [IDS] [$];
+  issued_t                            issued          [  2] [IDS] [$];
+  wburst_t                            aw_queue        [  $];
+  strb_t                              w_queue         [  $];
   int unsigned                        w_beat;
 
   // Transfer in progress per direction and ID
-  bit                                 open          [  2] [IDS];
-  bit                                 may_close     [  2] [IDS];
-  longint unsigned                    xfer_start    [  2] [IDS];
-  longint unsigned                    xfer_stop     [  2] [IDS];
-  longint unsigned                    next_addr     [  2] [IDS];
-  int unsigned                        serial        [  2] [IDS];
-  bit                                 xfer_failed   [  2] [IDS];
-  longint unsigned                    failed_at     [  2] [IDS];
-  int unsigned                        late_bursts   [  2] [IDS];
+  bit                                 open            [  2] [IDS];
+  bit                                 may_close       [  2] [IDS];
+  longint unsigned                    xfer_start      [  2] [IDS];
+  longint unsigned                    xfer_stop       [  2] [IDS];
+  longint unsigned                    next_addr       [  2] [IDS];
+  int unsigned                        serial          [  2] [IDS];
+  bit                                 xfer_failed     [  2] [IDS];
+  longint unsigned                    failed_at       [  2] [IDS];
+  int unsigned                        late_bursts     [  2] [IDS];
 
   // Write transfer that failed before its last burst was issued
-  bit                                 wr_hold       [IDS];
-  int unsigned                        wr_hold_serial[IDS];
+  bit                                 wr_hold         [IDS];
+  int unsigned                        wr_hold_serial  [IDS];
 
   // Cycle in which the current request valid was first seen
   longint unsigned                    ar_since;
@@ -87,9 +97,25 @@ module ptd_axi_mgr_chk
   // Descriptor assembly from R beats of the fetch ID
   bit                                 desc_ok;
   logic            [8*DESC_BYTES-1:0] desc_bits;
-  int unsigned                        rd_beat       [IDS];
+  int unsigned                        rd_beat         [IDS];
 
-  int unsigned                        transfers     [  2];
+  // Descriptor reads: the read of each outstanding ID 0 burst, in order
+  int unsigned                        desc_read_of    [  $];
+  int unsigned                        desc_reads;
+  int unsigned                        desc_reads_peak;
+  longint unsigned                    desc_last_end;
+  int unsigned                        desc_last_beats;
+  int unsigned                        desc_last_parts;
+
+  // Read pairs of the jobs seen, and the previous transfer of each ID
+  pair_t                              pairs           [  $];
+  buffer_t                            pair_prev       [IDS] [  $];
+  bit                                 pair_prev_valid [IDS];
+  bit                                 pair_prev_failed[IDS];
+  bit                                 pair_error      [IDS];
+  int unsigned                        pairs_seen      [IDS];
+
+  int unsigned                        transfers       [  2];
   bit                                 trace;
   int unsigned                        descriptors;
 
@@ -195,6 +221,8 @@ module ptd_axi_mgr_chk
         if (trace) note($sformatf("HARQ read split at P = %0d (K0 %0d)", split, k0));
         add_buffer(RD, RID_HARQ, harq_addr + split, 3 * k + 4 * m - split);
         add_buffer(RD, RID_HARQ, harq_addr, split);
+        pairs.push_back('{ID_W'(RID_HARQ), '{harq_addr + split, 32'(3 * k + 4 * m - split)},
+                        '{harq_addr, 32'(split)}});
       end
       if (harq_mode == 2'd1 || harq_mode == 2'd2) begin
         add_buffer(WR, WID_HARQ, harq_addr, 3 * k + 4 * m);
@@ -204,6 +232,8 @@ module ptd_axi_mgr_chk
     end else if (op == 4'(OP_ENCODE)) begin
       add_buffer(RD, RID_ENC, in_addr, (k + 7) / 8);
       if (table_mode) add_buffer(RD, RID_ENC, table_addr, 2 * k);
+      pairs.push_back('{ID_W'(RID_ENC), '{in_addr, 32'((k + 7) / 8)},
+                      '{table_addr, table_mode ? 32'(2 * k) : 32'd0}});
       add_buffer(WR, WID_ENC, out_addr, (e + 7) / 8);
     end
   endfunction
@@ -273,6 +303,153 @@ module ptd_axi_mgr_chk
     ar_waiting = 1'b0;
     aw_waiting = 1'b0;
     desc_ok    = 1'b1;
+    desc_read_of.delete();
+    desc_reads      = 0;
+    desc_last_end   = '1;
+    desc_last_beats = 0;
+    desc_last_parts = 0;
+    for (int i = 0; i < IDS; i++) begin
+      pair_prev[i].delete();
+      pair_prev_valid[i]  = 1'b0;
+      pair_prev_failed[i] = 1'b0;
+      pair_error[i]       = 1'b0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Descriptor reads in flight
+  // ===========================================================================
+  // A read of up to eight descriptors that crosses a 4 KiB boundary is issued
+  // as two bursts, the second at the boundary where the first ends. Such a
+  // pair counts as one read, and so does a separate read that happens to
+  // start at that boundary, so the count can only be low.
+  function automatic int unsigned reads_in_flight();
+    int unsigned count = 0;
+    foreach (desc_read_of[n]) begin
+      if (n == 0 || desc_read_of[n] != desc_read_of[n-1]) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void take_desc_read(input longint unsigned addr, input int unsigned beats);
+    bit continued = addr == desc_last_end && addr % PAGE_BYTES == 0 && desc_last_parts == 1 &&
+        desc_last_beats + beats <= DESC_READ_BEATS;
+    if (!continued) begin
+      desc_reads++;
+      desc_last_beats = 0;
+      desc_last_parts = 0;
+    end
+    desc_last_end = addr + longint'(beats) * STRB_W;
+    desc_last_beats += beats;
+    desc_last_parts++;
+    desc_read_of.push_back(desc_reads);
+    if (reads_in_flight() > desc_reads_peak) desc_reads_peak = reads_in_flight();
+    if (reads_in_flight() > DESC_READS) begin
+      fail($sformatf(
+           "AR id %0d burst at %012h: %0d descriptor reads in flight, at most %0d",
+           RID_DESC,
+           addr,
+           reads_in_flight(),
+           DESC_READS
+           ));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Read pairs
+  // ===========================================================================
+  // A split HARQ read issues the Ncb - P bytes at HARQ_ADDR + P first and the
+  // P bytes at HARQ_ADDR second, both on ID 2. A table-mode encode job reads
+  // its table on ID 4 directly after its input. Transfers are told apart by
+  // their start beat and length, so a buffer that plays two roles is not
+  // judged.
+  function automatic bit pair_part(input buffer_t buffer, input pair_t pair, input int unsigned id,
+                                   input int unsigned part);
+    buffer_t want = (part == 1) ? pair.first : pair.second;
+    return int'(pair.id) == id && want.bytes != 0 && buffer == want;
+  endfunction
+
+  function automatic bit any_part(input buffer_t buffers[$], input int unsigned id,
+                                  input int unsigned part);
+    foreach (buffers[n]) begin
+      foreach (pairs[j]) if (pair_part(buffers[n], pairs[j], id, part)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Every buffer is the first part of a pair with a second part, and nothing
+  // else
+  function automatic bit only_first_parts(input buffer_t buffers[$], input int unsigned id);
+    bit first;
+    if (buffers.size() == 0) return 1'b0;
+    foreach (buffers[n]) begin
+      first = 1'b0;
+      foreach (pairs[j]) begin
+        if (pair_part(buffers[n], pairs[j], id, 2)) return 1'b0;
+        if (pair_part(buffers[n], pairs[j], id, 1)) begin
+          if (pairs[j].second.bytes == 0) return 1'b0;
+          first = 1'b1;
+        end
+      end
+      if (!first) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Some job has its first part among the previous buffers and its second
+  // among the current ones
+  function automatic bit pair_of(input buffer_t previous[$], input buffer_t current[$],
+                                 input int unsigned id);
+    bit first;
+    bit second;
+    foreach (pairs[j]) begin
+      first  = 1'b0;
+      second = 1'b0;
+      foreach (previous[n]) if (pair_part(previous[n], pairs[j], id, 1)) first = 1'b1;
+      foreach (current[n]) if (pair_part(current[n], pairs[j], id, 2)) second = 1'b1;
+      if (first && second) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic string pair_name(input int unsigned id);
+    return id == RID_HARQ ? "second part of a split HARQ read" : "table read of an encode job";
+  endfunction
+
+  // Buffers of the last transfer of the ID that end where it ended
+  function automatic void close_pair_transfer(input int unsigned id);
+    pair_prev[id].delete();
+    pair_prev_failed[id] = xfer_failed[RD][id];
+    foreach (candidates[RD][id][n]) begin
+      buffer_t buffer = candidates[RD][id][n];
+      if (pair_prev_failed[id] || beat_end(buffer.start + buffer.bytes) == next_addr[RD][id]) begin
+        pair_prev[id].push_back(buffer);
+      end
+    end
+  endfunction
+
+  // Judges a new transfer, whose candidates are narrowed by its first burst,
+  // against the one before it on the same ID. The second part may be left
+  // out after an error of the job.
+  function automatic void check_pair_order(input int unsigned id, input string name);
+    buffer_t current[$] = candidates[RD][id];
+    bit second = !any_part(current, id, 1) && any_part(current, id, 2);
+    bit paired = pair_prev_valid[id] && pair_of(pair_prev[id], current, id);
+    bit due = pair_prev_valid[id] && !pair_prev_failed[id] && !pair_error[id];
+    string what;
+    if (second) begin
+      if (!paired) fail($sformatf("%s: %s without its first part before it", name, pair_name(id)));
+      pairs_seen[id]++;
+    end else if (due && only_first_parts(pair_prev[id], id) && !paired) begin
+      what = pair_name(id);
+      fail($sformatf("%s: %s due after the transfer at %012h", name, what, pair_prev[id][0].start));
+    end
+    pair_prev_valid[id] = 1'b1;
+    pair_error[id]      = 1'b0;
+  endfunction
+
+  function automatic bit paired_id(input int unsigned dir, input int unsigned id);
+    return dir == RD && (id == RID_HARQ || id == RID_ENC);
   endfunction
 
   // ===========================================================================
@@ -287,6 +464,7 @@ module ptd_axi_mgr_chk
     buffer_t buffer;
     longint unsigned first = beat_of(addr);
     bit single;
+    bit opened = 1'b0;
     string name = $sformatf("%s id %0d burst at %012h, %0d beats", dir_name(dir), id, addr, beats);
     start   = 0;
     stop    = 0;
@@ -348,6 +526,8 @@ module ptd_axi_mgr_chk
         if (beat_end(buffer.start + buffer.bytes) <= first) candidates[dir][id].delete(n);
       end
     end else begin
+      if (paired_id(dir, id)) close_pair_transfer(id);
+      opened = 1'b1;
       find_candidates(dir, id, addr);
       if (candidates[dir][id].size() == 0) begin
         fail($sformatf("%s: starts no buffer of a received descriptor", name));
@@ -405,6 +585,8 @@ module ptd_axi_mgr_chk
       if (candidates[dir][id][n] != buffer) single = 1'b0;
     end
 
+    if (opened && paired_id(dir, id)) check_pair_order(id, name);
+
     start   = xfer_start[dir][id];
     stop    = xfer_stop[dir][id];
     matched = single;
@@ -421,6 +603,10 @@ module ptd_axi_mgr_chk
       return;
     end
     head = issued[dir][id][0];
+    if (dir == RD && resp != RESP_OKAY) begin
+      if (id == RID_INPUT || id == RID_HARQ) pair_error[RID_HARQ] = 1'b1;
+      if (id == RID_ENC) pair_error[RID_ENC] = 1'b1;
+    end
     if (trace && resp != RESP_OKAY) begin
       note($sformatf(
            "%s id %0d: %s on burst at %012h", dir == RD ? "R" : "B", id, resp_name(resp), head.addr
@@ -529,8 +715,10 @@ module ptd_axi_mgr_chk
       transfers[d] = 0;
       for (int i = 0; i < IDS; i++) serial[d][i] = 0;
     end
-    descriptors = 0;
-    trace       = $test$plusargs("axi_trace");
+    descriptors     = 0;
+    desc_reads_peak = 0;
+    for (int i = 0; i < IDS; i++) pairs_seen[i] = 0;
+    trace = $test$plusargs("axi_trace");
     clear_all();
     forever begin
       @(posedge clk);
@@ -552,6 +740,9 @@ module ptd_axi_mgr_chk
         end
         take_response(RD, int'(rsp.rid), rsp.rresp, rsp.rlast);
         rd_beat[rsp.rid] = rsp.rlast ? 0 : rd_beat[rsp.rid] + 1;
+        if (int'(rsp.rid) == RID_DESC && rsp.rlast && desc_read_of.size() != 0) begin
+          void'(desc_read_of.pop_front());
+        end
       end
       if (rsp.bvalid && req.bready) take_response(WR, int'(rsp.bid), rsp.bresp, 1'b1);
 
@@ -561,6 +752,7 @@ module ptd_axi_mgr_chk
         bit              matched;
         take_burst(RD, int'(req.arid), longint'(req.araddr), int'(req.arlen) + 1, ar_since, start,
                    stop, matched);
+        if (int'(req.arid) == RID_DESC) take_desc_read(longint'(req.araddr), int'(req.arlen) + 1);
       end
 
       if (req.awvalid && rsp.awready) begin
@@ -606,16 +798,35 @@ module ptd_axi_mgr_chk
   // Waits a while for unfinished transfers, then reports the first one left
   task automatic finish_check();
     int unsigned waited = 0;
+    string       what;
     while (open_transfer() != "" && waited < OPEN_WAIT) begin
       @(posedge clk);
       waited++;
     end
     if (open_transfer() != "") fail(open_transfer());
+
+    // A first part left without its second
+    for (int id = 0; id < IDS; id++) begin
+      if (!paired_id(RD, id) || !pair_prev_valid[id] || pair_error[id] || xfer_failed[RD][id]) begin
+        continue;
+      end
+      close_pair_transfer(id);
+      if (only_first_parts(pair_prev[id], id)) begin
+        what = pair_name(id);
+        fail($sformatf("AR id %0d: %s after %012h missing", id, what, pair_prev[id][0].start));
+      end
+    end
     note($sformatf(
          "AXI transfers checked: %0d read, %0d write, from %0d descriptors",
          transfers[RD],
          transfers[WR],
          descriptors
+         ));
+    note($sformatf(
+         "descriptor reads in flight: at most %0d, read pairs in order: %0d HARQ, %0d table",
+         desc_reads_peak,
+         pairs_seen[RID_HARQ],
+         pairs_seen[RID_ENC]
          ));
   endtask
 
