@@ -82,6 +82,12 @@ Manager checker      At most one burst of a failed transfer after its error
                      every burst of the failed one has its response
 Manager checker      HARQ read only after the last write response of the
                      write-back to the same bytes
+Manager checker      At most four descriptor reads in flight, each from its AR
+                     handshake to its last R beat
+Manager checker      The first part of a split HARQ read (from HARQ_ADDR + P)
+                     directly before its second (from HARQ_ADDR), and the
+                     table read of a table-mode encode job directly after its
+                     input read
 Manager checker      No data transfer left unfinished without an error at the
                      end of the run
 Memory checker       Every R beat and B response on an ID with a request
@@ -96,6 +102,34 @@ Memory checker       A B response only for the oldest write of its ID whose
 Memory checker       BRESP is OKAY for a write without an error, else the
                      injected error or that of a range one of its beats touches
 ===================  ==========================================================
+
+A descriptor read that crosses a 4 KiB boundary is issued as two bursts, so
+a burst on ID 0 that starts at a 4 KiB boundary where the previous one ended,
+with no more than 32 beats between the two, is counted with the read before
+it. A separate read that starts there is therefore counted with its
+predecessor, so the count of reads in flight can be low but never high. The
+read pairs are recognized by the start beat and length of each transfer,
+with P computed from K, WINDOWS, MEMORY and K0 of the descriptor (section
+2.4 of the interface specification). A transfer whose buffer is a part of two
+jobs in different roles is not judged. The second part may be missing only
+when a read of the job (input LLRs or HARQ buffer, or the encoder input) has
+returned an error since the first part started, and a second part left
+missing at the end of the run fails it as well. Within one 32-byte beat the
+split position is not seen on the port, because the HARQ reads seen start on
+beat addresses.
+
+In ``make test-top`` on both builds (259 runs, 255 passed and the 4 known
+failures of ``dv/tests/known_fail.txt`` failed with their own text), four
+descriptor reads were in flight at some time in 122 runs, and no run had
+more. 846 split HARQ reads in 57 runs and 444 table reads of encode jobs in
+46 runs came in order. The known failures stop before the checker prints
+its counts. Each new check was seen to fail on a scratch copy of the
+checker, which is not kept. With a limit of three reads, ``stream_mix``
+stopped in cycle 114 and ``ring_size_edges`` in cycle 6,223 at the burst that
+made four. With the two parts of each split HARQ read and of each table-mode
+encode read exchanged in the checker's list, ``harq_store_combine`` and
+``corner_k40_m1`` stopped at the first part of their first split read, and
+``table_mode`` at the first table read of an encode job.
 
 Two write responses of one ID with the same code, and two reads of one ID
 with the same length and data, look the same on the port. A swap of them is
@@ -979,16 +1013,159 @@ them.
 ========================================  =======  ==================================================
 Rule                                      Section  Reason and possible check
 ========================================  =======  ==================================================
-At most four descriptor reads in flight   4.1      ``ptd_jq_fetch_chk`` takes its transfer limit from
-                                                   the design parameter, and ``tb_jq`` records the
-                                                   largest number of open reads without comparing it.
-                                                   A port count of ID 0 reads in ``test-top`` or a
-                                                   bound of 4 in ``tb_jq`` could check it.
-The first HARQ read transfer of a         2.4      ``ptd_axi_mgr_chk`` accepts the two transfers in
-combining job covers HARQ_ADDR + P to              either order, and it matches their start only to
-Ncb - 1, the second HARQ_ADDR to P - 1             the 32-byte beat. A check of transfer order on ID
-                                                   2 in the manager checker could check it.
+The subordinate accepts one read and      2.3      The AXI4-Lite master waits for the response of
+one write at a time                                each access before it presents the next one in
+                                                   the same direction, so a second access is never
+                                                   offered. A master mode that presents the next
+                                                   access early could check it.
+CPL_CONS written while records are        4.4      No run places a CPL_CONS write in the cycle in
+taken or written                                   which a record is taken on a nearly full ring. A
+                                                   directed run sweeping that write across the
+                                                   taking of the last free slot could check it.
+The later job's bytes remain where the    4.4, 11  No case or directed run was found that gives two
+output buffers of two decode or two                decode or two encode jobs overlapping output
+encode jobs overlap                                buffers. A model case with such buffers, compared
+                                                   after both jobs, could check it.
 ========================================  =======  ==================================================
+
+1.9 Trace of the interface specification
+----------------------------------------
+
+Each rule of the interface specification is traced below to the runs,
+checkers or unit tests that fail when the design breaks it. Top-level runs
+are named as in ``dv/tests/top_tests.txt``, and a run name stands for its
+``_min`` twin where one exists. Every top-level run also carries the port
+checks of section 1.1, the reset checks of section 1.4 and, for model cases,
+the bit-exact comparison of every record and checked buffer with the model.
+Rules without a check are those of section 1.8.
+
+=============================================  =======  ====================================================
+Rule                                           Section  Check
+=============================================  =======  ====================================================
+Port widths and directions                     2.1      Both top-level builds (``ptd_top_shell`` connects
+                                                        each port by name)
+No ready, valid or ``irq`` output in reset     2.2      Every top-level run (section 1.4)
+Registers, jobs and transfers dropped          2.2      ``reg_reset``, ``reset_*`` runs (section 1.4)
+RAMs never read before they are written        2.2      ``reset_traffic_*`` runs
+Unit outputs low from the first reset edge     2.2      Reset runs of ``test-derm`` (section 1.5)
+First cycle after reset is a normal cycle      2.2      ``reset_idle``, ``reset_mid_*``, ``reset_sweep``,
+                                                        ``reset_traffic_*``
+AW and W in either order, prot ignored         2.3      Every run (the AXI4-Lite master draws the order
+                                                        and ``awprot``/``arprot``)
+Byte strobes on every register                 2.3      ``reg_strobes``, ``test-regs``
+Unmapped offsets return SLVERR and read zero   2.3      ``reg_unmapped``
+Writes to read-only registers ignored, OKAY    2.3      ``reg_readonly``, ``test-regs``
+Reads have no side effects                     2.3      ``cpl_write_error`` (CPL_ERR read twice with VALID
+                                                        set), ``irq_count`` (IRQ_STATUS read after its
+                                                        condition ended, ``irq`` held high)
+One read and one write at a time               2.3      None (section 1.8)
+Burst form, 8 read and 8 write bursts          2.4      Memory model, every run
+outstanding, cache and prot
+Bytes outside a buffer never written, split    2.4      Manager checker, every run
+only at 32 beats or 4 KiB, transfer order
+per ID and address order within a transfer
+Split HARQ read: HARQ_ADDR + P first, then     2.4      Manager checker, every run (split reads in
+HARQ_ADDR, nothing when P is 0                          ``harq_store_combine``, ``harq_chain``,
+                                                        ``corner_*``, streams and soak runs)
+Error response: at most one later burst,       2.4      Manager checker, ``dma_err_*``,
+issued bursts completed, held write transfers           ``no_xfer_after_err``, ``stream_faults``
+Client IDs of the build                        2.4      Manager checker (each transfer starts a buffer of
+                                                        its own client), every run
+Encoder table read on ID 4 directly after      2.4      Manager checker, ``table_mode``,
+the input read                                          ``corner_enc_edges``, ``stream_enc_faults``
+Responses in order per ID                      2.4      Rule of the memory, checked on the memory model by
+                                                        the memory checker
+CAPABILITY and removed options                 2.5      ``reg_reset``, every ``_min`` run (UNSUPPORTED
+                                                        jobs, unused IDs), ``test-regs``
+Register map, reset values and access types    3.1      ``reg_reset``, ``reg_readonly``, ``test-regs``
+Fields of CAPABILITY, BASE and SIZE            3.2      ``test-regs``, ``ring_size_edges`` (SIZE 0 or 16)
+STATUS.BUSY                                    3.2      ``status_busy``, interrupt reference (``+irq_ref``)
+BAD_DB and ACTIVE                              3.2      ``bad_db``, ``ring_size_edges``,
+                                                        ``fetch_disable_bound``, ``fetch_ring_ctrl``
+CPL_ERR fields and their retention             3.2      ``cpl_write_error``, ``cpl_err_keep``
+BASE and SIZE ignored while ENABLE or ACTIVE   3.3      ``cfg_locked``, ``fetch_ring_ctrl``
+CPL_BASE and CPL_SIZE ignored while ENABLE or  3.3      ``cfg_locked``, ``cpl_base_busy``
+BUSY
+Accepted BASE or SIZE write restarts indexes   3.3      ``cpl_phase_restart``, ``ring_size_edges``,
+and phase                                               ``fetch_ring_ctrl``
+Producer index of the ring size or more        3.3      ``bad_db``, ``ring_size_edges``
+ENABLE cleared: at most 16 descriptors, none   3.3      ``fetch_disable_bound``, ``fetch_err_disable``
+after ACTIVE reads clear
+Descriptors received before a move keep        3.3      ``fetch_ring_ctrl`` (the ring is moved while its
+their old ring index                                    received jobs wait)
+CPL_CONS writes that are ignored               3.3      ``cpl_cons_ignored``
+Reads of up to eight descriptors, never past   4.1      ``test-jq`` (``tb_jq``), ``ring_size_edges``,
+PROD or the ring end                                    ``ring_wrap``
+At most four descriptor reads in flight        4.1      Manager checker, every run
+16 descriptors per ring requested or held      4.1      ``fetch_disable_bound``, ``cpl_full_cons``
+Reads alternate between the rings              4.1      ``test_alternation`` of ``tb_jq``,
+                                                        ``db_during_fetch``
+CONS advances per descriptor in ring order     4.1      ``ring_wrap``, ``ring_size_edges``
+Failed descriptor reads                        4.2      ``fetch_err``, ``fetch_err_burst``,
+                                                        ``fetch_err_ring``, ``fetch_err_disable``,
+                                                        ``dma_err_resp_swap``
+Record slots, one slot empty, slot order,      4.3      Manager checker (record writes), ``cpl_full_*``,
+writes within the ring end and 4 KiB, phase             ``cpl_page_ref``, ``cpl_phase_restart``,
+                                                        ``ring_size_edges``, interrupt reference
+Full completion ring stalls, nothing dropped   4.3      ``cpl_full_2``, ``cpl_full_4``,
+                                                        ``cpl_full_inflight``, ``cpl_full_cons``
+Jobs held behind a full ring (25, 44, 20)      4.3      ``cpl_full_cons``
+Jobs of one ring complete in order             4.4      Record board of the driver, every run
+Producer index written while a read is in      4.4      ``db_during_fetch``, ``fetch_ring_ctrl``
+flight
+BASE or SIZE written while a read is in        4.4      ``fetch_ring_ctrl``
+flight
+Producer index rewritten with its value        4.4      ``soak_wide_*`` runs (effect on records only)
+CPL_CONS written while records are taken       4.4      None (section 1.8)
+IRQ_STATUS cleared while its condition holds   4.4      ``irq_count``, ``irq_timer``, ``irq_error``,
+                                                        ``irq_w1c_race``
+Two decode jobs on one HARQ buffer             4.4      Manager checker, ``harq_chain``,
+                                                        ``harq_wb_fail_chain``
+Overlapping output buffers of two jobs         4.4, 11  None (section 1.8)
+HARQ write-back before the output writes of    4.4      ``harq_out_order``
+its job
+Descriptor fields, reserved bits ignored       5.1,     Model cases, ``desc_noise``
+                                               5.2
+Completion record and its statistics           5.3      Model cases, ``dec_stop_stats``
+Status codes and DETAIL                        5.4      ``job_errors``, ``badparam``,
+                                                        ``dma_err_each_kind``, ``dma_err_resp_swap``,
+                                                        ``table_err_bad_entry``
+Transfers of a job start after the earlier     5.4      ``+check_job_xfers`` runs (section 1.6),
+ones succeed, pairs and their DETAIL                    ``dma_err_pair``, ``corner_table_read_*``
+HARQ_STATE                                     5.4      ``dma_err_harq_wb*``, ``harq_wb_fail_chain``,
+                                                        ``corner_harq_wb_err``
+Interrupt causes, W1C and ``irq``              6        ``irq_*`` runs, interrupt reference
+                                                        (``+irq_ref`` and ``stream_timer_*`` runs)
+Latency table and response pacing              6        Interrupt reference, ``irq_coal_edges``,
+                                                        ``status_busy``
+Failed record write and its retry              6        ``cpl_write_error``, ``cpl_err_keep``,
+                                                        ``cpl_err_inflight``, ``cpl_err_wrap``,
+                                                        ``soak_cpl_err_race*`` (known failures)
+Field checks and their order                   7        ``param_checks``, ``desc_bounds``, ``badparam``,
+                                                        ``test-jq``
+LLRs, circular buffer, puncturing, shifts,     8.1 to   Model cases, ``soft_sat_shift``,
+combining and decoder input                    8.5      ``corner_rep_sat``, ``repetition_wrap``,
+                                                        ``test-derm``
+Interleaver table and its read order           8.6      ``table_mode``, ``table_err_bad_entry``,
+                                                        ``corner_table_read_*``, ``test-agu``
+Output formats                                 8.7      Model cases, ``enc_ratematch_edges``
+Decoder arithmetic, windows, start vectors     9.1 to   Model cases, ``test-siso``, ``test-array``
+and tail                                       9.7
+Recommended settings                           9.8      Not a rule of the block (``make accuracy``)
+Stop conditions, statistics and CRC            10       ``early_stop_crc``, ``stability_stop``,
+                                                        ``dec_stop_stats``, ``test-array``
+Encoder function                               11       Model cases (``encode_mix``,
+                                                        ``corner_enc_edges``), ``test-enc``
+Encode rate of 16 bits per cycle               11       ``enc_stream_*`` (``enc_stream_k96`` known
+                                                        failure)
+Encode record after its own output write       11       ``cpl_after_data``
+Failed encode transfers                        11       ``stream_enc_faults``, ``dma_err_each_kind``,
+                                                        ``+check_job_xfers`` runs
+DMA error ends the job, no later transfer      12       ``no_xfer_after_err``, ``+check_job_xfers`` runs
+Write-back failure during the decode           12       ``dma_err_harq_wb_early``, ``harq_wb_fail_chain``
+Resources released, queue never stopped        12       ``stream_faults``, ``corner_stream``
+Record after the data write responses          12       ``cpl_after_data``
+=============================================  =======  ====================================================
 
 2. Coverage measurement
 =======================

@@ -135,6 +135,7 @@ section number without a document refers to the interface specification.
 | Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options | every frame | `make frames` |
 | Top-level stress runs on fixed seeds (random mixed decode and encode streams with legal and illegal jobs, an SLVERR or DECERR on a transfer of every kind, ring control during descriptor reads, a full completion ring with writes in flight, reset with every queue full), both builds, the pipelined section of `dv/tests/top_tests.txt` | 29 of 29 pass, each up to about 150,000 cycles | every run | `make test-top` |
 | AXI4 port checks on every top-level run (Test Plan section 1.1), the manager against the rules of section 2.4 and the memory responses against the requests of each ID, with a memory that reorders responses across IDs, interleaves read data and stalls every channel | no checker failure in the 259 runs of both builds, 21 of them with the widest memory freedom (`axi_free_*`), apart from the known failures `soak_cpl_err_race` and `soak_cpl_err_race_min`. 255 pass, and `throughput_harq` and `enc_stream_k96` fail on their rate only | every run | `make test-top` |
+| Descriptor reads in flight and the order of read pairs on the port (Test Plan section 1.1): split HARQ reads on ID 2, encoder input and table reads on ID 4 | at most 4 reads in every run, 4 reached in 122 of the 259 runs. 846 split HARQ reads in 57 runs and 444 encoder table reads in 46 runs in order | at most 4 (section 4.1), the order of section 2.4 | `make test-top` |
 | Interrupt reference on the ports (`+irq_ref`): `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, each completion burst a write of its own | 23 of 23 runs pass | `irq` and every read at the exact latencies of section 6 | `make test-top` (`stream_timer_*`, `irq_*_ref*`, `cpl_page_ref*`, `cpl_base_busy*`, `cpl_cons_ignored*`, `irq_coal_edges*`, `irq_mask_pending*`, `irq_w1c_race*`) |
 | Transfers of failed jobs on the port (`+check_job_xfers`, Test Plan section 1.6): bad tables, parameter and fetch errors, and DMA errors on every kind of transfer | no burst past the failing stage for 936 failed jobs in 48 runs, 40 on the default build and 8 on the build without options | none after the stage the record names (sections 7, 8.6 and 12) | `make test-top` |
 | Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
@@ -393,18 +394,14 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   unit and the register writes and found no other fault than the
   completion-record race above. The other units have not been reviewed in
   that way.
-* A trace of every rule of the interface specification to the run or check
-  that would fail on it was started and not finished. Rules not yet traced
-  to a check include the later job's bytes winning where the output
-  buffers of two decode or two encode jobs overlap, the old ring index of
-  descriptors read before an accepted BASE or SIZE write, reads of the
-  write-one-to-clear registers having no side effects, alternation of
-  descriptor reads between the two rings, at most four descriptor reads in
-  flight, and the split of a combining job's HARQ read at P. Of these, the
-  limit of four descriptor reads and the order of the two parts of a split
-  HARQ read are confirmed to have no check (Test Plan section 1.8), and the
-  alternation of the rings is checked by `test_alternation` of the job-queue
-  bench and `test_db_during_fetch` at the top level.
+* Every rule of the interface specification is traced to the runs, checkers
+  or unit tests that fail on it (Test Plan section 1.9). Three rules have no
+  check (Test Plan section 1.8): the AXI4-Lite subordinate taking one read
+  and one write at a time, a CPL_CONS write in the cycle in which a record is
+  taken, and the later job's bytes remaining where the output buffers of two
+  decode or two encode jobs overlap. The manager checker counts a descriptor
+  read that starts at a 4 KiB boundary where the previous one ended as part
+  of that one, so its count of reads in flight can be low.
 * The testbench weaknesses below are known and not fixed.
   - A reset in the middle of a half-iteration is placed by timing only,
     because the testbench watches the ports only.
