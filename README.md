@@ -222,7 +222,7 @@ ptd_derm_wb_flat             27623     26935     26935         0     408.1      
 ptd_dma_body_flat            27749     31060     31060         0     717.2      47.6    1030.9      20.6   34f589b      0:32      10.5  pass
 ptd_dma_rd_clients_flat      40016     46326     46326         0     573.3      59.8     914.9      29.3   8410342      0:46      16.2  pass
 ptd_dma_wr_clients_flat      19316     24227     24227         0     370.0      70.6     869.0      10.8   40b4b8c      0:29       9.1  pass
-ptd_encoder_body_flat     FAIL no kept reports
+ptd_encoder_body_flat        40345     43997     43997         0     350.8     102.7     830.0      50.5   8410342      0:51      15.8  pass
 ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  pass
 ptd_enc_seen                 24977     20814     20814         0     424.6     132.2     884.0      64.3   f74b011      0:31       8.8  pass
 ptd_enc_output_flat          31991     33003     33003         0     326.8      97.7     823.1      22.0   f74b011      0:34      11.8  pass
@@ -327,7 +327,7 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   `ptd_siso_engine`, `ptd_perm_net`, the SISO array glue, `ptd_iter_ctrl`,
   `ptd_csr`, `ptd_output`, `ptd_agu` without its table, the body, byte
   window, expander and write-back of `ptd_derm`, the body, read clients and write clients
-  of `ptd_dma`, the encoder core without its table check, one part of that check
+  of `ptd_dma`, the encoder body, the encoder core without its table check, one part of that check
   (`ptd_enc_seen`) and the encoder output. The first run
   of the write clients with their port latency ended with every net routed
   and setup met, but failed hold at the fast corner by 7.9 ps. Their hold
@@ -379,8 +379,6 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     in earlier runs, without a latency entry. With its measured 400 ps it
     has been placed only, and its registered ring-size masks are not in
     that placement.
-  - The encoder body has been placed and its latency measured, but it has
-    not been routed.
   - Detailed routing of units of about 40,000 to 50,000 cells needs 15 to
     20 GB (the array glue 16.1 GB and `ptd_perm_net` 18.9 GB on 6 threads),
     so only one such layout can run at a time on an 8-core, 24 GB machine,
