@@ -97,8 +97,13 @@ endif
 # the halos alone took most of the die, and the macro placer failed (no room
 # for the cells in the table RAM at 40 %, no annealing solution for the
 # extrinsic store at 30 %). The table RAM takes a 2 um halo.
+# The macro placer packed the table RAM two halo widths apart, and detailed
+# placement in clock-tree synthesis then found no free site for a clock buffer
+# at the crossing of four macros. Its macros are placed by hand in facing
+# column pairs with a 14 um channel for the row muxes and the clock leaves.
 ifeq ($(DESIGN_NAME),ptd_agu_table_flat)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO    = 2 2
+export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_agu_table_macros.tcl
 endif
 
 # The macro placer left the extrinsic store with 97 cells it could not
