@@ -27,13 +27,16 @@ create_clock -name io_clock -period $clk_period
 #                       piece, and without the latency hold repair ran out of
 #                       buffers there. The 330 ps measured at 15 % left 987
 #                       endpoints failing hold by up to 27 ps on this die.
-#   ptd_llr_store_flat  620 ps on the 393 um die of 30 % utilization, on
+#   ptd_llr_store_flat  660 ps on the 393 um die of 30 % utilization, on
 #                       placement parasitics after clock-tree synthesis. The
-#                       tree reaches its 199 flops at 684 to 818 ps (mean 709)
-#                       and its 16 macros at 650 to 680 ps. Setup and hold
-#                       both pass from 600 to 640 ps (+49.4 and +22.9 ps at
-#                       620), and the mean left 93 endpoints failing hold by
-#                       up to 110 ps at the tail outputs.
+#                       tree reaches its 199 flops at 675 to 790 ps (mean
+#                       711) and its 16 macros at 654 to 683 ps. The tail
+#                       outputs fail hold at the fast corner above 620 ps,
+#                       more of them the higher it is (91 by up to 66.7 ps
+#                       at the flop mean), so the value lies near the low
+#                       end of the tree. Before repair, 28 of those outputs
+#                       failed hold by up to 16.2 ps. After repair (40
+#                       buffers) setup passes by 62.1 ps and hold by 0.2 ps.
 #   ptd_array_glue_flat 390 ps over 4,573 flops (365 to 418 ps) and 382 ps
 #                       over its 16 macros on the 148 um die, on placement
 #                       parasitics after clock-tree synthesis. Without it,
@@ -119,7 +122,7 @@ create_clock -name io_clock -period $clk_period
 #                       from 350 to 400 ps (+294.3 and +48.0 ps at 400).
 set piece_latency {
   ptd_derm_body_flat      220
-  ptd_llr_store_flat      620
+  ptd_llr_store_flat      660
   ptd_array_glue_flat     390
   ptd_agu_table_flat      600
   ptd_job_queue_flat      400

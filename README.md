@@ -341,8 +341,11 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     `syn/ptd_llr_store_macros.tcl`. Its detailed routing on the 555 um die
     of 15 % utilization passed 19 GB in the first iteration, on one thread
     as on three, and was stopped twice. It now sits at 30 % (393 um) with a
-    pin on every track, and on that die it has been placed only, with a
-    port latency of 620 ps at which the port paths pass setup and hold.
+    pin on every track, and on that die it has been placed only. Its port
+    latency of 660 ps lies at the low end of its clock tree (flops at 675
+    to 790 ps, macros at 654 to 683 ps), and after clock-tree synthesis
+    the port paths pass setup by 62.1 ps once hold repair has buffered the
+    28 tail outputs that failed hold by up to 16.2 ps.
   - `ptd_ext_store` (44,356 cells, 176 macros): the macro placer found no
     solution at 30 % utilization with the default 5 um halo, at 25 % with a
     2 um halo 97 cells could not be legalized between the soft-output
