@@ -43,16 +43,19 @@ create_clock -name io_clock -period $clk_period
 #                       5,265 endpoints failed hold by up to 258 ps and hold
 #                       repair stopped at its buffer limit. With it, none
 #                       failed setup or hold on the same parasitics.
-#   ptd_agu_table_flat  600 ps on the 291 um die, on placement parasitics
-#                       after clock-tree synthesis. The tree reaches its
-#                       7,006 flops at 556 to 683 ps (mean 589) and its 96
-#                       macros at 503 to 740 ps (mean 630). Setup passes from
-#                       500 to 600 ps (+35.8 ps at 600). Before repair, 205
-#                       endpoints fail hold at 600 ps, 72 of them ports by up
-#                       to 45 ps and 133 macro write inputs by up to 86 ps,
-#                       and the ports alone pass hold from 525 to 550 ps. On
-#                       an earlier placement without the latency, 1,202
-#                       endpoints failed hold by up to 467 ps.
+#   ptd_agu_table_flat  650 ps on the 292 um die with its macros placed by
+#                       script, on placement parasitics after clock-tree
+#                       synthesis. The tree reaches its 7,006 flops at 607
+#                       to 896 ps (mean 660) and its 96 macros at 556 to
+#                       728 ps (mean 650). The 208 lane read flops above the
+#                       macros take the late end, from 760 ps. Setup passes
+#                       from 560 to 680 ps (+162.6 ps at 650), and the worst
+#                       port hold path is least between 640 and 660 ps.
+#                       Before repair at 650 ps, 81 endpoints fail hold: 22
+#                       load outputs by up to 50.5 ps, 2 read_beat inputs by
+#                       up to 43.8 ps, 52 macro write inputs by up to
+#                       32.5 ps and 5 flops by up to 2.9 ps. These figures
+#                       are from the placement made at 600 ps.
 #   ptd_job_queue_flat  400 ps on the 147 um die, on placement parasitics after
 #                       clock-tree synthesis. The tree reaches its 7,263 flops
 #                       at 410 to 459 ps (mean 432) and its 14 macros at 307
@@ -124,7 +127,7 @@ set piece_latency {
   ptd_derm_body_flat      220
   ptd_llr_store_flat      660
   ptd_array_glue_flat     390
-  ptd_agu_table_flat      600
+  ptd_agu_table_flat      650
   ptd_job_queue_flat      400
   ptd_dma_wr_clients_flat 340
   ptd_ext_store_flat      600

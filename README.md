@@ -375,8 +375,20 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     halos apart, so every channel between them is blocked and no free site
     lies within the 27 um the detailed placer may move a cell. An earlier
     placement passed only because no branch point fell in such a channel.
-    Channels wider than two halos, or macros placed by a script as for the
-    extrinsic store, are needed and have not been tried.
+    Its macros are now placed by `syn/ptd_agu_table_macros.tcl`. The six
+    macros of each sub-bank stand in a column, the two parities of a bank
+    face each other across a 14 um channel, and the load ports take the
+    bottom edge and the lane read ports the top edge. On the 292 um die at
+    40 % clock-tree synthesis passes, with setup +189.0 ps after it, and
+    61 endpoints failed hold by up to 93.8 ps before repair at the old
+    port latency of 600 ps. The tree reaches the 208 lane read flops
+    above the macros at 760 to 896 ps, later than the rest (607 to about
+    750 ps), through long clock nets over the macros. Ten leaf clock
+    buffers in that strip have an input slew of 411 to 613 ps against the
+    320 ps limit, and two macro leaves exceed it by up to 6.2 ps. Tree
+    buffers every 40 um, or tree buffers allowed over the macros, left as
+    many violations or more. The port latency is now 650 ps. The unit has
+    been run to clock-tree synthesis only, not routed.
   - `ptd_job_queue` was stopped four times in detailed routing for memory
     in earlier runs, without a latency entry. With its measured 400 ps it
     has been placed only, and its registered ring-size masks are not in
