@@ -27,29 +27,35 @@ create_clock -name io_clock -period $clk_period
 #                       piece, and without the latency hold repair ran out of
 #                       buffers there. The 330 ps measured at 15 % left 987
 #                       endpoints failing hold by up to 27 ps on this die.
-#   ptd_llr_store_flat  620 ps on the 393 um die of 30 % utilization, on
+#   ptd_llr_store_flat  660 ps on the 393 um die of 30 % utilization, on
 #                       placement parasitics after clock-tree synthesis. The
-#                       tree reaches its 199 flops at 684 to 818 ps (mean 709)
-#                       and its 16 macros at 650 to 680 ps. Setup and hold
-#                       both pass from 600 to 640 ps (+49.4 and +22.9 ps at
-#                       620), and the mean left 93 endpoints failing hold by
-#                       up to 110 ps at the tail outputs.
+#                       tree reaches its 199 flops at 675 to 790 ps (mean
+#                       711) and its 16 macros at 654 to 683 ps. The tail
+#                       outputs fail hold at the fast corner above 620 ps,
+#                       more of them the higher it is (91 by up to 66.7 ps
+#                       at the flop mean), so the value lies near the low
+#                       end of the tree. Before repair, 28 of those outputs
+#                       failed hold by up to 16.2 ps. After repair (40
+#                       buffers) setup passes by 62.1 ps and hold by 0.2 ps.
 #   ptd_array_glue_flat 390 ps over 4,573 flops (365 to 418 ps) and 382 ps
 #                       over its 16 macros on the 148 um die, on placement
 #                       parasitics after clock-tree synthesis. Without it,
 #                       5,265 endpoints failed hold by up to 258 ps and hold
 #                       repair stopped at its buffer limit. With it, none
 #                       failed setup or hold on the same parasitics.
-#   ptd_agu_table_flat  600 ps on the 291 um die, on placement parasitics
-#                       after clock-tree synthesis. The tree reaches its
-#                       7,006 flops at 556 to 683 ps (mean 589) and its 96
-#                       macros at 503 to 740 ps (mean 630). Setup passes from
-#                       500 to 600 ps (+35.8 ps at 600). Before repair, 205
-#                       endpoints fail hold at 600 ps, 72 of them ports by up
-#                       to 45 ps and 133 macro write inputs by up to 86 ps,
-#                       and the ports alone pass hold from 525 to 550 ps. On
-#                       an earlier placement without the latency, 1,202
-#                       endpoints failed hold by up to 467 ps.
+#   ptd_agu_table_flat  650 ps on the 292 um die with its macros placed by
+#                       script, on placement parasitics after clock-tree
+#                       synthesis. The tree reaches its 7,006 flops at 607
+#                       to 896 ps (mean 660) and its 96 macros at 556 to
+#                       728 ps (mean 650). The 208 lane read flops above the
+#                       macros take the late end, from 760 ps. Setup passes
+#                       from 560 to 680 ps (+162.6 ps at 650), and the worst
+#                       port hold path is least between 640 and 660 ps.
+#                       Before repair at 650 ps, 81 endpoints fail hold: 22
+#                       load outputs by up to 50.5 ps, 2 read_beat inputs by
+#                       up to 43.8 ps, 52 macro write inputs by up to
+#                       32.5 ps and 5 flops by up to 2.9 ps. These figures
+#                       are from the placement made at 600 ps.
 #   ptd_job_queue_flat  400 ps on the 147 um die, on placement parasitics after
 #                       clock-tree synthesis. The tree reaches its 7,263 flops
 #                       at 410 to 459 ps (mean 432) and its 14 macros at 307
@@ -119,9 +125,9 @@ create_clock -name io_clock -period $clk_period
 #                       from 350 to 400 ps (+294.3 and +48.0 ps at 400).
 set piece_latency {
   ptd_derm_body_flat      220
-  ptd_llr_store_flat      620
+  ptd_llr_store_flat      660
   ptd_array_glue_flat     390
-  ptd_agu_table_flat      600
+  ptd_agu_table_flat      650
   ptd_job_queue_flat      400
   ptd_dma_wr_clients_flat 340
   ptd_ext_store_flat      600
