@@ -391,8 +391,20 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   control state. A partial review of the RTL read the DMA arbiter, FIFOs,
   burst generator and read client, the completion writer, the interrupt
   unit and the register writes and found no other fault than the
-  completion-record race above. The other units have not been reviewed in
-  that way.
+  completion-record race above. A second pass read the descriptor fetch,
+  checks, ring queues and QPP test, the de-rate-matcher (`ptd_derm*`), the
+  output writer, the encoder's output write, word queue, input load and
+  input buffer, and the iteration control and CRC against the interface
+  specification and the architecture. It found no fault in field checks,
+  status codes, ring wrap, counter widths, handshakes or reset of control
+  state. It found one departure from the wording of section 4.4, which
+  has not been run: after a HARQ job that wrote both channel-store halves
+  has passed its token on, the set-up stage can read the table of a later
+  table-mode job on the same HARQ buffer before the last write response of
+  the earlier write-back. The later job's HARQ and input reads still wait
+  for that response. The other units, among them the set-up stage, the
+  SISO array, the interleaver, the channel store, the encoder core and the
+  rate matcher, have not been reviewed in that way.
 * A trace of every rule of the interface specification to the run or check
   that would fail on it was started and not finished. Rules not yet traced
   to a check include the later job's bytes winning where the output
