@@ -169,6 +169,12 @@ Runs                                Section  Rule and check
                                              is requested after the last write response of
                                              the write-back of its job, and the hard decisions
                                              are the bytes that remain.
+``harq_wb_table_read``              4.4      A storing QPP job writes both channel-store
+                                             halves and a table-mode combining job on the same
+                                             HARQ buffer follows it. The table read of the
+                                             later job is requested after the last write
+                                             response of the earlier write-back (known
+                                             failure).
 ``cpl_after_data`` and              11, 12   Forty-eight random decode and encode jobs run
 ``cpl_after_data_min``                       with write responses after 1 to 500 cycles. Every
                                              record write is requested after the write

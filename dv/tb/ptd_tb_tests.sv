@@ -2891,6 +2891,78 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // Table read behind the write-back of an earlier job on its HARQ buffer
+  // ===========================================================================
+  // A storing QPP job finds both channel-store halves free, so its token
+  // leaves the load stage while its write-back runs. A table-mode combining
+  // job on the same HARQ buffer follows it. Section 4.4 of the specification
+  // starts no read of the later job before the last write response of the
+  // earlier job's write-back, and the table read is a read of that job.
+  task automatic test_harq_wb_table_read();
+    desc_t           first;
+    desc_t           later;
+    longint unsigned harq;
+    longint unsigned last_answer;
+    longint unsigned table_at;
+    int unsigned     starts;
+
+    if (!HARQ_EN || !TABLE_EN) fail("harq_wb_table_read needs the HARQ and table options");
+    u_mem.wr_latency_min = 400;
+    u_mem.wr_latency_max = 600;
+    start_rings(4, 4, 5);
+
+    first           = desc_table_k256(32'hCB_0000, 0);
+    first.ilv_table = 1'b0;
+    first.f1        = 13'd15;
+    first.f2        = 13'd32;
+    pool.attach_zero(first, 1'b1);
+    first.harq_mode = 2'd1;
+    harq            = pool.alloc_checked(ncb_of(first), 8'h00, 8'h00);
+    first.harq_addr = harq;
+    void'(submit_zero(0, first));
+
+    later           = desc_table_k256(32'hCB_0001, 0);
+    later.harq_mode = 2'd2;
+    pool.attach_zero(later, 1'b1);
+    later.harq_addr = harq;
+    void'(submit_zero(0, later));
+    u_drv.doorbell(0);
+    finish_jobs();
+
+    // Bursts of the first write-back, up to the start of the second
+    last_answer = 0;
+    starts      = 0;
+    foreach (write_log[n]) begin
+      if (int'(write_log[n].id) != WID_HARQ) continue;
+      if (write_log[n].addr >> $clog2(BEAT_BYTES) == harq >> $clog2(BEAT_BYTES)) starts++;
+      if (starts == 2) break;
+      if (write_log[n].answered == 0) fail("a burst of the first write-back was never answered");
+      if (write_log[n].answered > last_answer) last_answer = write_log[n].answered;
+    end
+    if (last_answer == 0) fail("the first job wrote no HARQ buffer");
+
+    table_at = 0;
+    foreach (read_log[n]) begin
+      if (int'(read_log[n].id) == RID_TABLE) begin
+        table_at = read_log[n].requested;
+        break;
+      end
+    end
+    if (table_at == 0) fail("the later job read no table");
+    if (table_at <= last_answer) begin
+      fail($sformatf(
+           "table read of the later job requested in cycle %0d, before the last write-back response of the earlier job in cycle %0d",
+           table_at,
+           last_answer
+           ));
+    end
+    note($sformatf(
+         "table read %0d cycles after the last write-back response", table_at - last_answer));
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 60;
+  endtask
+
+  // ===========================================================================
   // Output writes behind the write-back of their job
   // ===========================================================================
   // Every job combines a HARQ buffer of 16s with zero LLRs, so it writes back
@@ -3671,6 +3743,7 @@ module ptd_tb_tests
         "fetch_err_disable",
         "harq_wb_fail_chain",
         "harq_out_order",
+        "harq_wb_table_read",
         "cpl_after_data",
         "table_err_bad_entry",
         "no_xfer_after_err",
@@ -3923,6 +3996,14 @@ module ptd_tb_tests
     @(start);
     if (selected == "harq_out_order") begin
       test_harq_out_order();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "harq_wb_table_read") begin
+      test_harq_wb_table_read();
       finished = 1'b1;
     end
   end
