@@ -397,14 +397,23 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   input buffer, and the iteration control and CRC against the interface
   specification and the architecture. It found no fault in field checks,
   status codes, ring wrap, counter widths, handshakes or reset of control
-  state. It found one departure from the wording of section 4.4, which
-  has not been run: after a HARQ job that wrote both channel-store halves
-  has passed its token on, the set-up stage can read the table of a later
-  table-mode job on the same HARQ buffer before the last write response of
-  the earlier write-back. The later job's HARQ and input reads still wait
-  for that response. The other units, among them the set-up stage, the
-  SISO array, the interleaver, the channel store, the encoder core and the
-  rate matcher, have not been reviewed in that way.
+  state. It found one departure from the wording of section 4.4, the
+  table read described in the next item. The other units, among them the
+  set-up stage, the SISO array, the interleaver, the channel store, the
+  encoder core and the rate matcher, have not been reviewed in that way.
+* Section 4.4 of the specification starts no read of a later decode job on
+  a HARQ buffer before the last write response of the earlier job's
+  write-back, but a table read can start earlier (`harq_wb_table_read`,
+  listed in `dv/tests/known_fail.txt`, "table read of the later job
+  requested in cycle 347, before the last write-back response of the
+  earlier job in cycle 969"). A HARQ job that finds both channel-store
+  halves free passes its token on at the end of its reads. The decode stage then frees the
+  set-up stage, which reads the table of the next table-mode job while the
+  write-back still runs. The later job's HARQ and input reads still wait for
+  the response, so only the table read departs from the rule, and the table
+  never shares bytes with the HARQ buffer in this run. Either the rule is
+  narrowed to the HARQ read or the set-up stage waits for the write-back
+  note. Neither is done in this release.
 * A trace of every rule of the interface specification to the run or check
   that would fail on it was started and not finished. Rules not yet traced
   to a check include the later job's bytes winning where the output
