@@ -405,8 +405,30 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   control state. A partial review of the RTL read the DMA arbiter, FIFOs,
   burst generator and read client, the completion writer, the interrupt
   unit and the register writes and found no other fault than the
-  completion-record race above. The other units have not been reviewed in
-  that way.
+  completion-record race above. A second pass read the descriptor fetch,
+  checks, ring queues and QPP test, the de-rate-matcher (`ptd_derm*`), the
+  output writer, the encoder's output write, word queue, input load and
+  input buffer, and the iteration control and CRC against the interface
+  specification and the architecture. It found no fault in field checks,
+  status codes, ring wrap, counter widths, handshakes or reset of control
+  state. It found one departure from the wording of section 4.4, the
+  table read described in the next item. The other units, among them the
+  set-up stage, the SISO array, the interleaver, the channel store, the
+  encoder core and the rate matcher, have not been reviewed in that way.
+* Section 4.4 of the specification starts no read of a later decode job on
+  a HARQ buffer before the last write response of the earlier job's
+  write-back, but a table read can start earlier (`harq_wb_table_read`,
+  listed in `dv/tests/known_fail.txt`, "table read of the later job
+  requested in cycle 347, before the last write-back response of the
+  earlier job in cycle 969"). A HARQ job that finds both channel-store
+  halves free passes its token on at the end of its reads. The decode
+  stage then frees the set-up stage, which reads the table of the next
+  table-mode job while the write-back still runs. The later job's HARQ and
+  input reads still wait for the response, so only the table read departs from the rule, and the table
+  never shares bytes with the HARQ buffer in this run. The architecture
+  ends the load stage of a job only at the last write response of its
+  write-back, so the set-up stage is to wait for it. That fix is not made
+  yet.
 * Every rule of the interface specification is traced to the runs, checkers
   or unit tests that fail on it (Test Plan section 1.9). Three rules have no
   check (Test Plan section 1.8): the AXI4-Lite subordinate taking one read
