@@ -4,7 +4,10 @@
 
 module ptd_dma
   import ptd_pkg::*;
-(
+#(
+    // Write clients whose later transfers stop after a failed response
+    parameter logic [WR_CLIENTS-1:0] WR_STOP = WR_CLIENTS'(1) << WR_CPL
+) (
     input logic clk,
     input logic rst_n,
 
@@ -148,7 +151,8 @@ module ptd_dma
   // Write engine
   // ===========================================================================
   ptd_dma_wr #(
-      .MAX_BURSTS(MAX_BURSTS)
+      .MAX_BURSTS(MAX_BURSTS),
+      .STOP      (WR_STOP)
   ) u_wr (
       .clk          (clk),
       .rst_n        (rst_n),

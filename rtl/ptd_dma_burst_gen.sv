@@ -38,6 +38,7 @@ module ptd_dma_burst_gen
     // Burst request to the arbiter
     input  logic                    issue_room,
     input  logic                    issue_stop,
+    input  logic                    flush,
     output logic                    issue_valid,
     output addr_t                   issue_addr,
     output logic  [  AXI_LEN_W-1:0] issue_len,
@@ -152,7 +153,7 @@ module ptd_dma_burst_gen
   assign beats_rest   = beats_left_q - XFER_W'(burst_q);
   assign burst_next   = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
 
-  assign issue_valid  = iss_valid_q && !issue_failed && !fail_valid && issue_room;
+  assign issue_valid  = iss_valid_q && !issue_failed && !fail_valid && !flush && issue_room;
   assign issue_addr   = {next_beat_q, {BEAT_OFS_W{1'b0}}};
   assign issue_len    = AXI_LEN_W'(burst_q - 1'b1);
   assign issue_beats  = burst_q;
@@ -245,6 +246,11 @@ module ptd_dma_burst_gen
           slot_resp_q[s]   <= RESP_OKAY;
           slot_rows_q[s]   <= '0;
         end else begin
+          // A stop ends the transfer at issue unwritten, answered with OKAY
+          if (flush && iss_valid_q && !slot_failed_q[s] && iss_slot_q == slot_t'(s)) begin
+            slot_failed_q[s] <= 1'b1;
+            slot_resp_q[s]   <= RESP_OKAY;
+          end
           if (fail_valid && !slot_failed_q[s] && tag_slot == slot_t'(s)) begin
             slot_failed_q[s] <= 1'b1;
             slot_resp_q[s]   <= fail_resp;

@@ -141,6 +141,7 @@ module ptd_dma_rd_client
       .slot_idle        (slot_idle),
       .issue_room       (issue_room),
       .issue_stop       (issue_stop),
+      .flush            (1'b0),
       .issue_valid      (issue_valid),
       .issue_addr       (issue_addr),
       .issue_len        (issue_len),

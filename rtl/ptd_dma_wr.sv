@@ -5,7 +5,8 @@
 module ptd_dma_wr
   import ptd_pkg::*;
 #(
-    parameter int unsigned MAX_BURSTS = 8
+    parameter int unsigned                  MAX_BURSTS = 8,
+    parameter logic        [WR_CLIENTS-1:0] STOP       = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -72,6 +73,7 @@ module ptd_dma_wr
   typedef struct packed {
     logic [CLIENT_W-1:0]   client;
     logic [BEAT_IDX_W-1:0] end_beat;
+    logic                  keep;
     geometry_t             geometry;
   } order_entry_t;
 
@@ -94,6 +96,12 @@ module ptd_dma_wr
   logic  [WR_CLIENTS-1:0]                 issue_extra;
   logic  [WR_CLIENTS-1:0]                 grant;
   logic  [WR_CLIENTS-1:0]                 resp_valid;
+  logic  [WR_CLIENTS-1:0]                 resp_unwritten;
+  // Only stopping clients look at busy
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [WR_CLIENTS-1:0]                 busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [WR_CLIENTS-1:0]                 stop_q;
   logic  [WR_CLIENTS-1:0]                 buf_re;
   beat_t [WR_CLIENTS-1:0]                 buf_rdata;
 
@@ -102,7 +110,7 @@ module ptd_dma_wr
   logic  [           1:0]                 b_resp_q;
 
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_client
-    assign resp_valid[c] = b_valid_q && (b_id_q == AXI_ID_W'(c));
+    assign resp_valid[c] = (b_valid_q && (b_id_q == AXI_ID_W'(c))) || resp_unwritten[c];
 
     ptd_dma_wr_client #(
         .BUF_BEATS (dma_wr_buf_beats(c)),
@@ -134,6 +142,9 @@ module ptd_dma_wr
         .issue_grant   (grant[c]),
         .resp_valid    (resp_valid[c]),
         .resp_code     (b_resp_q),
+        .resp_unwritten(resp_unwritten[c]),
+        .flush         (stop_q[c]),
+        .busy          (busy[c]),
         .buf_re        (buf_re[c]),
         .buf_rdata     (buf_rdata[c])
     );
@@ -147,6 +158,9 @@ module ptd_dma_wr
   logic                       aw_empty;
   logic                       aw_pop;
   logic                       burst_done;
+  logic                       aw_shown_q;
+  logic                       drop;
+  logic      [    OPEN_W-1:0] unwritten_count;
   aw_entry_t                  aw_push_data;
   aw_entry_t                  aw_head;
 
@@ -194,9 +208,14 @@ module ptd_dma_wr
       .count    (aw_count)
   );
 
+  // A burst of a stopped client that has not been shown on AW is dropped
+  // from the queue head. One shown before the stop stays, because AWVALID
+  // must not fall before its handshake.
+  assign drop          = !aw_empty && stop_q[aw_head.client] && !aw_shown_q;
+
   // Valid and ready are gated by rst_n because the queue state is unknown
   // until the first reset edge.
-  assign m_axi_awvalid = rst_n && !aw_empty;
+  assign m_axi_awvalid = rst_n && !aw_empty && !drop;
   assign m_axi_awid    = AXI_ID_W'(aw_head.client);
   assign m_axi_awaddr  = aw_head.addr;
   assign m_axi_awlen   = aw_head.len;
@@ -204,15 +223,22 @@ module ptd_dma_wr
   assign m_axi_awburst = 2'b01;
   assign m_axi_awcache = 4'b0011;
   assign m_axi_awprot  = 3'b000;
-  assign aw_pop        = m_axi_awvalid && m_axi_awready;
+  assign aw_pop        = (m_axi_awvalid && m_axi_awready) || drop;
 
   assign burst_done    = b_valid_q && (b_id_q < AXI_ID_W'(WR_CLIENTS));
 
+  always_comb begin
+    unwritten_count = '0;
+    for (int c = 0; c < WR_CLIENTS; c++) unwritten_count += OPEN_W'(resp_unwritten[c]);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q <= '0;
+      open_q     <= '0;
+      aw_shown_q <= 1'b0;
     end else begin
-      open_q <= open_q + OPEN_W'(grant != '0) - OPEN_W'(burst_done);
+      open_q     <= open_q + OPEN_W'(grant != '0) - OPEN_W'(burst_done) - unwritten_count;
+      aw_shown_q <= m_axi_awvalid && !m_axi_awready;
     end
   end
 
@@ -220,6 +246,8 @@ module ptd_dma_wr
   // W order
   // ===========================================================================
   // W data follows the AW handshake in address order, one burst at a time.
+  // A dropped burst still reads its rows from the client buffer, which keeps
+  // the buffer in order, but its beats never reach the W queue.
   logic                                    order_empty;
   logic                                    order_pop;
   // Occupancy is bounded by the open-burst limit and checked on the FIFO
@@ -232,6 +260,7 @@ module ptd_dma_wr
   assign order_push_data = '{
           client: aw_head.client,
           end_beat: BEAT_IDX_W'(aw_head.len),
+          keep: !drop,
           geometry: aw_head.geometry
       };
 
@@ -262,6 +291,7 @@ module ptd_dma_wr
   logic                   send_read;
 
   logic                   fetch_valid_q;
+  logic                   fetch_keep_q;
   logic  [  CLIENT_W-1:0] fetch_client_q;
   logic                   fetch_read_q;
   logic                   fetch_first_q;
@@ -271,6 +301,7 @@ module ptd_dma_wr
   logic  [BEAT_OFS_W-1:0] fetch_end_lane_q;
 
   logic                   rotate_valid_q;
+  logic                   rotate_keep_q;
   logic  [  CLIENT_W-1:0] rotate_client_q;
   beat_t                  rotate_data_q;
   logic                   rotate_read_q;
@@ -281,6 +312,7 @@ module ptd_dma_wr
   logic  [BEAT_OFS_W-1:0] rotate_end_lane_q;
 
   logic                   merge_valid_q;
+  logic                   merge_keep_q;
   logic  [  CLIENT_W-1:0] merge_client_q;
   beat_t                  merge_data_q;
   logic                   merge_read_q;
@@ -324,6 +356,7 @@ module ptd_dma_wr
 
   always_ff @(posedge clk) begin
     fetch_client_q   <= order_head.client;
+    fetch_keep_q     <= order_head.keep;
     fetch_read_q     <= send_read;
     fetch_first_q    <= send_first;
     fetch_last_q     <= send_last;
@@ -342,6 +375,7 @@ module ptd_dma_wr
 
   always_ff @(posedge clk) begin
     rotate_client_q   <= fetch_client_q;
+    rotate_keep_q     <= fetch_keep_q;
     rotate_data_q     <= buf_rdata[fetch_client_q];
     rotate_read_q     <= fetch_read_q;
     rotate_first_q    <= fetch_first_q;
@@ -353,6 +387,7 @@ module ptd_dma_wr
 
   always_ff @(posedge clk) begin
     merge_client_q   <= rotate_client_q;
+    merge_keep_q     <= rotate_keep_q;
     merge_data_q     <= rotate_up(rotate_data_q, rotate_shift_q);
     merge_read_q     <= rotate_read_q;
     merge_first_q    <= rotate_first_q;
@@ -404,7 +439,7 @@ module ptd_dma_wr
   ) u_w (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (merge_valid_q),
+      .push     (merge_valid_q && merge_keep_q),
       .push_data(w_push_data),
       .pop      (w_pop),
       .head     (w_head),
@@ -441,5 +476,53 @@ module ptd_dma_wr
   end
 
   assign m_axi_bready = rst_n && bready_q;
+
+  // ===========================================================================
+  // Stop after a failed response
+  // ===========================================================================
+  // A failed response of a stopping client stops it from the next cycle. Its
+  // bursts still queued are dropped and its later transfers return unwritten
+  // until it holds no transfer and requests none. The stop is set from the B
+  // port directly, so no burst of the client is shown on AW after the cycle
+  // of the failed response.
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_stop
+    if (STOP[c]) begin : g_on
+      logic              stop_c_q;
+      logic [OPEN_W-1:0] open_c_q;
+      logic [OPEN_W-1:0] dropped_q;
+      logic [OPEN_W-1:0] drained_q;
+      logic              drop_c;
+      logic              drain_c;
+
+      assign stop_q[c] = stop_c_q;
+      assign drop_c = drop && aw_head.client == CLIENT_W'(c);
+      assign drain_c = order_pop && !order_head.keep && order_head.client == CLIENT_W'(c);
+
+      // A dropped burst closes once its rows are read and every shown burst
+      // of the client has its response, so bursts close in issue order.
+      assign resp_unwritten[c] = drained_q != '0 && open_c_q == dropped_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          stop_c_q  <= 1'b0;
+          open_c_q  <= '0;
+          dropped_q <= '0;
+          drained_q <= '0;
+        end else begin
+          if (m_axi_bvalid && bready_q && m_axi_bid == AXI_ID_W'(c) && m_axi_bresp[1]) begin
+            stop_c_q <= 1'b1;
+          end else if (!busy[c] && !req_valid[c]) begin
+            stop_c_q <= 1'b0;
+          end
+          open_c_q  <= open_c_q + OPEN_W'(grant[c]) - OPEN_W'(resp_valid[c]);
+          dropped_q <= dropped_q + OPEN_W'(drop_c) - OPEN_W'(resp_unwritten[c]);
+          drained_q <= drained_q + OPEN_W'(drain_c) - OPEN_W'(resp_unwritten[c]);
+        end
+      end
+    end else begin : g_off
+      assign stop_q[c]         = 1'b0;
+      assign resp_unwritten[c] = 1'b0;
+    end
+  end
 
 endmodule

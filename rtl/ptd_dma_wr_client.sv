@@ -46,9 +46,15 @@ module ptd_dma_wr_client
     output logic                   issue_extra,
     input  logic                   issue_grant,
 
-    // Write response of one of this client's bursts
+    // Write response of one of this client's bursts, or the close of one
+    // dropped unwritten from the AW queue
     input logic       resp_valid,
     input logic [1:0] resp_code,
+    input logic       resp_unwritten,
+
+    // Stop after a failed response, ending every transfer not yet issued
+    input  logic flush,
+    output logic busy,
 
     // Buffer read port for the W engine
     input  logic  buf_re,
@@ -94,6 +100,7 @@ module ptd_dma_wr_client
   slot_t                        resp_slot;
   logic                         tag_empty;
   logic                         resp_fail;
+  logic        [           1:0] fail_code;
 
   xfer_beats_t                  beats_sent_q;
   xfer_beats_t                  iss_rows;
@@ -107,7 +114,9 @@ module ptd_dma_wr_client
   slot_t                        wr_slot_q;
 
   assign rsp_done  = rsp_valid && rsp_ready;
-  assign resp_fail = resp_valid && resp_code[1];
+  assign resp_fail = resp_valid && (resp_code[1] || resp_unwritten);
+  assign fail_code = resp_unwritten ? RESP_OKAY : resp_code;
+  assign busy      = used != '0;
 
   ptd_dma_burst_gen #(
       .SLOTS     (SLOTS),
@@ -133,6 +142,7 @@ module ptd_dma_wr_client
       .slot_idle        (slot_idle),
       .issue_room       (issue_room),
       .issue_stop       (skip),
+      .flush            (flush),
       .issue_valid      (issue_valid),
       .issue_addr       (issue_addr),
       .issue_len        (issue_len),
@@ -147,7 +157,7 @@ module ptd_dma_wr_client
       .tag_slot         (resp_slot),
       .tag_empty        (tag_empty),
       .fail_valid       (resp_fail),
-      .fail_resp        (resp_code),
+      .fail_resp        (fail_code),
       .close_valid      (resp_valid),
       .close_slot       (resp_slot),
       .row_valid        (buf_we),
@@ -182,8 +192,9 @@ module ptd_dma_wr_client
 
   // A failed transfer issues no further burst. Its buffered rows sit between
   // its sent rows and those of the next transfer, and rows are freed in ring
-  // order, so they are skipped only after its last response.
-  assign skip = issue_active && issue_failed && slot_taken_q[issue_slot] && slot_idle[issue_slot];
+  // order, so they are skipped only once no burst of the client is open. A
+  // transfer ended by a stop can have earlier bursts still reading rows.
+  assign skip = issue_active && issue_failed && slot_taken_q[issue_slot] && tag_empty;
   assign skip_rows = iss_rows - beats_sent_q;
 
   // A burst is requested only when all of its data is buffered

@@ -6,7 +6,10 @@
 // on the read port, last beat flagged, and transfers send their data in
 // request order. One response per transfer follows, in request order, after
 // every write response of the transfer has returned. err is set when any was
-// SLVERR or DECERR, and resp holds the first such code.
+// SLVERR or DECERR, and resp holds the first such code. A client that stops
+// after a failed response (the completion writer) gets err with resp OKAY for
+// each later transfer that never reached AW. The stop ends once the client
+// holds no transfer and requests none.
 interface ptd_dma_wr_if;
   import ptd_pkg::*;
 

@@ -5,7 +5,8 @@
 module ptd_dma_chk
   import ptd_pkg::*;
 #(
-    parameter int unsigned MAX_BURSTS = 8
+    parameter int unsigned                  MAX_BURSTS = 8,
+    parameter logic        [WR_CLIENTS-1:0] WR_STOP    = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -336,15 +337,50 @@ module ptd_dma_chk
     ))
     else $error("FAIL: write client %0d response changed before its handshake", c);
 
+    // A transfer ended by a stop comes back with err set and OKAY
+    // A stopping client shows no new burst on AW from the cycle after its
+    // failed response until it holds no transfer and requests none. A burst
+    // shown before stays until its handshake. Unwritten responses come only
+    // in that window.
+    if (WR_STOP[c]) begin : g_stop
+      logic stopped_q;
+      logic aw_held_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          stopped_q <= 1'b0;
+          aw_held_q <= 1'b0;
+        end else begin
+          if (m_axi_bvalid && m_axi_bready && m_axi_bid == AXI_ID_W'(c) && m_axi_bresp[1]) begin
+            stopped_q <= 1'b1;
+          end else if (tail_q == rsp_ptr_q && !wr_req_valid[c]) begin
+            stopped_q <= 1'b0;
+          end
+          aw_held_q <= m_axi_awvalid && !m_axi_awready;
+        end
+      end
+
+      stop_no_aw :
+      assert property (stopped_q && m_axi_awvalid && m_axi_awid == AXI_ID_W'(c) |-> aw_held_q)
+      else $error("FAIL: write client %0d burst on AW after a failed response", c);
+
+      stop_unwritten :
+      assert property (wr_rsp_valid[c] && wr_rsp_err[c] && wr_rsp_resp[c] == RESP_OKAY |->
+                       stopped_q)
+      else $error("FAIL: write client %0d unwritten response outside a stop", c);
+    end
+
     rsp_form :
-    assert property (wr_rsp_valid[c] |-> wr_rsp_err[c] == wr_rsp_resp[c][1])
+    assert property (wr_rsp_valid[c] |-> wr_rsp_err[c] == wr_rsp_resp[c][1] ||
+                     (WR_STOP[c] && wr_rsp_err[c] && wr_rsp_resp[c] == RESP_OKAY))
     else $error("FAIL: write client %0d response code", c);
   end
 
 endmodule
 
 bind ptd_dma ptd_dma_chk #(
-    .MAX_BURSTS(MAX_BURSTS)
+    .MAX_BURSTS(MAX_BURSTS),
+    .WR_STOP   (WR_STOP)
 ) u_dma_chk (
     .clk          (clk),
     .rst_n        (rst_n),
