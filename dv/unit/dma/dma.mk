@@ -8,6 +8,10 @@ DMA_DIR   := dv/unit/dma
 DMA_BUILD := $(BUILD)/dma
 DMA_SEEDS ?= amber basalt cobalt dunlin ember
 
+# Second build with the stop of the completion client (WR_CPL, bit 3)
+DMA_STOP_BUILD := $(BUILD)/dma_stop
+DMA_STOP_SEEDS ?= amber basalt
+
 DMA_RTL := \
 	rtl/ptd_pkg.sv \
 	rtl/ptd_dma_rd_if.sv \
@@ -51,16 +55,23 @@ $(DMA_BUILD)/Vptd_dma_tb: $(DMA_RTL) $(DMA_CHK) $(DMA_TB) $(DMA_DIR)/dma.mk
 	@mkdir -p $(DMA_BUILD)
 	$(VERILATOR) $(DMA_VFLAGS) $(DMA_RTL) $(DMA_CHK) $(DMA_TB)
 
-test-dma: $(DMA_BUILD)/Vptd_dma_tb
-	@for seed in $(DMA_SEEDS); do \
+$(DMA_STOP_BUILD)/Vptd_dma_tb: $(DMA_RTL) $(DMA_CHK) $(DMA_TB) $(DMA_DIR)/dma.mk
+	@mkdir -p $(DMA_STOP_BUILD)
+	$(VERILATOR) $(DMA_VFLAGS:$(DMA_BUILD)=$(DMA_STOP_BUILD)) -GWR_STOP=5\'h8 \
+	  $(DMA_RTL) $(DMA_CHK) $(DMA_TB)
+
+test-dma: $(DMA_BUILD)/Vptd_dma_tb $(DMA_STOP_BUILD)/Vptd_dma_tb
+	@for run in $(addprefix $(DMA_BUILD):,$(DMA_SEEDS)) \
+	            $(addprefix $(DMA_STOP_BUILD):,$(DMA_STOP_SEEDS)); do \
+	  dir=$${run%%:*}; seed=$${run#*:}; \
 	  number=$$(( $$(printf '%s' $$seed | cksum | cut -d' ' -f1) % 2147483647 + 1 )); \
-	  log=$(DMA_BUILD)/$$seed.log; \
-	  if $(DMA_BUILD)/Vptd_dma_tb +seed=$$seed +verilator+seed+$$number $(DMA_RUN_FLAGS) \
+	  log=$$dir/$$seed.log; \
+	  if $$dir/Vptd_dma_tb +seed=$$seed +verilator+seed+$$number $(DMA_RUN_FLAGS) \
 	       > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q 'FAIL' $$log; then \
-	    grep -E "^(RATE|PASS)" $$log; \
+	    grep -E "^(RATE|PASS|stop:)" $$log; \
 	  else \
 	    grep -m 20 -E 'FAIL|Error' $$log; \
-	    echo "FAIL: dma seed $$seed, log in $$log"; \
+	    echo "FAIL: dma seed $$seed of $$dir, log in $$log"; \
 	    exit 1; \
 	  fi; \
 	done

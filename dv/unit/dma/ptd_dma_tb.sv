@@ -2,9 +2,14 @@
 // ptd_dma_tb.sv : DMA unit testbench top and test program
 // =============================================================================
 
-module ptd_dma_tb;
+// WR_STOP selects the write clients that stop after a failed response. The
+// build with the stop of the completion client runs the stop phase alone.
+module ptd_dma_tb
   import ptd_pkg::*;
   import ptd_dma_tb_pkg::*;
+#(
+    parameter logic [WR_CLIENTS-1:0] WR_STOP = '0
+);
 
   localparam u64 WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned PHASE_CYCLES = 1_000_000;
@@ -59,7 +64,9 @@ module ptd_dma_tb;
   ptd_dma_rd_if rd[RD_CLIENTS] ();
   ptd_dma_wr_if wr[WR_CLIENTS] ();
 
-  ptd_dma u_dut (
+  ptd_dma #(
+      .WR_STOP(WR_STOP)
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .rd           (rd),
@@ -141,7 +148,8 @@ module ptd_dma_tb;
 
   for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr
     ptd_dma_tb_wr_client #(
-        .CLIENT(c)
+        .CLIENT(c),
+        .STOP  (WR_STOP[c])
     ) u_client (
         .clk  (clk),
         .rst_n(rst_n),
@@ -642,6 +650,113 @@ module ptd_dma_tb;
   endtask
 
   // ===========================================================================
+  // Stop after a failed completion write
+  // ===========================================================================
+  // From the cycle after a failed response of the completion client until it
+  // is idle again, no burst of it may rise on AW. One that rose earlier stays
+  // until its handshake. Requests are logged around each failed response.
+  localparam int STOP_NEAR = 1;
+
+  bit          stopped;
+  u64          stop_cycle;
+  bit          aw_held;
+  u64          cpl_accepts     [                   $];
+  int unsigned stop_offset_seen[-STOP_NEAR:STOP_NEAR];
+  int unsigned stop_fails;
+  int unsigned stop_drops;
+  int unsigned stop_kept;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stopped = 1'b0;
+      aw_held = 1'b0;
+    end else begin
+      if (WR_STOP[WR_CPL] && m_axi_awvalid && m_axi_awid == AXI_ID_W'(WR_CPL) && !aw_held
+          && stopped) begin
+        fail($sformatf(
+             "completion burst at %h rose on AW %0d cycles after a failed response",
+             m_axi_awaddr,
+             cycle - stop_cycle
+             ));
+      end
+      if (m_axi_awvalid && m_axi_awid == AXI_ID_W'(WR_CPL) && aw_held && stopped
+          && cycle == stop_cycle + 1) begin
+        stop_kept++;
+      end
+      if (u_dut.u_wr.drop) stop_drops++;
+      aw_held = m_axi_awvalid && !m_axi_awready;
+
+      if (wr[WR_CPL].req_valid && wr[WR_CPL].req_ready) cpl_accepts.push_back(cycle);
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == AXI_ID_W'(WR_CPL) && m_axi_bresp[1]) begin
+        if (!stopped) begin
+          stop_cycle = cycle;
+          stop_fails++;
+        end
+        stopped = 1'b1;
+      end else if (stopped && !wr_active[WR_CPL]) begin
+        stopped = 1'b0;
+      end
+      if (stopped) begin
+        foreach (cpl_accepts[i]) begin
+          longint offset;
+          offset = longint'(cpl_accepts[i]) - longint'(stop_cycle);
+          if (offset >= -longint'(STOP_NEAR) && offset <= longint'(STOP_NEAR)) begin
+            stop_offset_seen[int'(offset)]++;
+          end
+        end
+        cpl_accepts.delete();
+      end
+      while (cpl_accepts.size() > 2 * STOP_NEAR + 1) void'(cpl_accepts.pop_front());
+    end
+  end
+
+  // One failed record write followed by records handed over at a swept
+  // distance, then the rewrite of every record from the failed one on
+  task automatic run_stop();
+    for (int trial = 0; trial < 96; trial++) begin
+      u64          base;
+      int unsigned count;
+      u64          addrs [$];
+      int unsigned lens  [$];
+      xfer_t       job;
+      if (trial < 48) set_timing(8, 8, 100, 1'b0);
+      else set_timing(2, 30, 60, 1'b1);
+      count = pick(3, 6);
+      base  = (fresh(1'b1, WR_CPL, 8192) + 4095) & ~u64'(4095);
+      addrs.delete();
+      lens.delete();
+      for (int n = 0; n < count; n++) begin
+        addrs.push_back(base + u64'(n * 512));
+        lens.push_back(BEAT_BYTES * pick(1, 8));
+      end
+      add_window(addrs[0], 1, chance(50) ? RESP_SLVERR : RESP_DECERR);
+      for (int n = 0; n < count; n++) begin
+        job = make_job(addrs[n], lens[n], 100);
+        if (n == 1) job.gap = trial % 48;
+        wr_jobs[WR_CPL].push_back(job);
+      end
+      wait_idle($sformatf("stop %0d", trial));
+      if (stopped) fail("completion client still stopped when idle");
+
+      // Rewrite from the failed record on
+      for (int n = 0; n < count; n++) push_job(1'b1, WR_CPL, addrs[n], lens[n], 100);
+      wait_idle($sformatf("rewrite %0d", trial));
+    end
+    $display("stop: %0d failed responses, %0d unwritten, %0d dropped from AW, %0d kept on AW",
+             stop_fails, unwritten.size(), stop_drops, stop_kept);
+    for (int offset = -STOP_NEAR; offset <= STOP_NEAR; offset++) begin
+      $display("stop: %0d hand-overs %0d cycles from a failed response", stop_offset_seen[offset],
+               offset);
+      if (stop_offset_seen[offset] == 0) begin
+        fail($sformatf("stop: no hand-over %0d cycles from a failed response", offset));
+      end
+    end
+    if (stop_fails != 96 || unwritten.size() == 0 || stop_drops == 0) begin
+      fail("stop: a failed response, an unwritten transfer or a drop was never reached");
+    end
+  endtask
+
+  // ===========================================================================
   // Test program
   // ===========================================================================
   initial begin
@@ -664,15 +779,19 @@ module ptd_dma_tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    run_directed();
-    run_random("random", 40, 100);
-    run_random("slow", 150, 50);
-    run_bulk();
-    run_readback();
-    run_queued_errors();
-    run_reset(1'b0);
-    run_reset(1'b1);
-    run_rates();
+    if (WR_STOP != '0) begin
+      run_stop();
+    end else begin
+      run_directed();
+      run_random("random", 40, 100);
+      run_random("slow", 150, 50);
+      run_bulk();
+      run_readback();
+      run_queued_errors();
+      run_reset(1'b0);
+      run_reset(1'b1);
+      run_rates();
+    end
 
     $display(
         "read jobs %0d (%0d ended in error, %0d bytes), write jobs %0d (%0d ended in error, %0d bytes)",

@@ -148,6 +148,7 @@ package ptd_dma_tb_pkg;
     int unsigned ready_pct;
     logic [1:0]  expect_resp;
     u64          ok_bytes;
+    int unsigned gap;
   } xfer_t;
 
   typedef struct {
@@ -214,6 +215,9 @@ package ptd_dma_tb_pkg;
   // Clients present a queued request while rst_n is low
   bit hold_in_reset;
 
+  // Transfers of stopping clients that came back unwritten
+  range_t unwritten[$];
+
   // Expected outcome from the windows in place when the job is made
   function automatic xfer_t make_job(u64 addr, int unsigned len, int unsigned ready_pct);
     xfer_t job;
@@ -226,6 +230,7 @@ package ptd_dma_tb_pkg;
     job.ready_pct   = ready_pct;
     job.expect_resp = window_resp(low, high);
     job.ok_bytes    = (window_start(low, high) > addr) ? window_start(low, high) - addr : 0;
+    job.gap         = 0;
     return job;
   endfunction
 

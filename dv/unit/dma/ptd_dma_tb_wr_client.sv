@@ -6,7 +6,8 @@ module ptd_dma_tb_wr_client
   import ptd_pkg::*;
   import ptd_dma_tb_pkg::*;
 #(
-    parameter int unsigned CLIENT = 0
+    parameter int unsigned CLIENT = 0,
+    parameter bit          STOP   = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,9 +64,11 @@ module ptd_dma_tb_wr_client
     port.req_len   <= dma_len_t'(queued.len);
   endtask
 
+  // A job with a gap waits that many cycles after the previous accept
   function automatic bit may_present();
     return wr_jobs[CLIENT].size() != 0
-        && (max_inflight == 0 || sending.size() + answering.size() < max_inflight);
+        && (max_inflight == 0 || sending.size() + answering.size() < max_inflight)
+        && cycle >= wr_accept_cycle[CLIENT] + u64'(wr_jobs[CLIENT][0].gap);
   endfunction
 
   function automatic void update_active();
@@ -112,6 +115,24 @@ module ptd_dma_tb_wr_client
     name = $sformatf("write client %0d job %h+%0d", CLIENT, answering[0].job.addr,
                      answering[0].job.len);
     failed = 1'b0;
+
+    // A stopping client gets err with OKAY for a transfer that was never
+    // issued, and memory must be untouched
+    if (STOP && port.rsp_err && port.rsp_resp == RESP_OKAY) begin
+      range_t range;
+      for (int i = 0; i < answering[0].job.len + 2 * GUARD && !failed; i++) begin
+        if (peek(answering[0].job.addr - u64'(GUARD) + u64'(i)) != answering[0].original[i]) begin
+          fail($sformatf("%s: returned unwritten, but byte %0d changed", name, int'(i) - int'(GUARD)
+               ));
+          failed = 1'b1;
+        end
+      end
+      range.addr = answering[0].job.addr;
+      range.len  = answering[0].job.len;
+      unwritten.push_back(range);
+      closed_writes[CLIENT].push_back(range);
+      return;
+    end
 
     // Response
     if (port.rsp_err != (answering[0].job.expect_resp != RESP_OKAY)) begin
