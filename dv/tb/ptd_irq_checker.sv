@@ -118,6 +118,7 @@ module ptd_irq_checker
 
   // Completion writes issued, responses taken and records waiting to pass
   cpl_write_t             cpl_writes       [        $];
+  bit                     aw_waiting;
   int unsigned            stale;
   bit                     write_failed;
   int unsigned            prod_answered;
@@ -220,6 +221,7 @@ module ptd_irq_checker
     cpl_valid        = 1'b0;
     irq_expected     = 1'b0;
     cpl_writes.delete();
+    aw_waiting    = 1'b0;
     stale         = 0;
     write_failed  = 1'b0;
     response_seen = 1'b0;
@@ -540,10 +542,13 @@ module ptd_irq_checker
           addr: aw_half.addr, data: w_half.data, strb: w_half.strb});
     end
 
-    // A write issued in the cycle of a failed response is one of the stale ones
-    if (m_axi_awvalid && m_axi_awready && m_axi_awid == ID_W'(WID_CPL)) begin
+    // A write counts as issued in the first cycle of its AWVALID (section 2.4
+    // of the specification). One issued in the cycle of a failed response is
+    // one of the stale ones.
+    if (m_axi_awvalid && !aw_waiting && m_axi_awid == ID_W'(WID_CPL)) begin
       issue_write(longint'(m_axi_awaddr), int'(m_axi_awlen) + 1);
     end
+    aw_waiting = m_axi_awvalid && !m_axi_awready;
     if (m_axi_bvalid && m_axi_bready && m_axi_bid == ID_W'(WID_CPL)) take_response(m_axi_bresp);
 
     irq_expected     = |(status & irq_mask);
