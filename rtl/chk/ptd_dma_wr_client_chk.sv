@@ -20,6 +20,8 @@ module ptd_dma_wr_client_chk #(
     input logic               skip,
     input logic [ XFER_W-1:0] skip_rows,
     input logic               resp_valid,
+    input logic               resp_unwritten,
+    input logic               flush,
     input logic               tag_empty,
     input logic               data_ready,
     input logic               buf_we,
@@ -42,6 +44,11 @@ module ptd_dma_wr_client_chk #(
   resp_expected :
   assert property (resp_valid |-> !tag_empty)
   else $error("FAIL: B response for a client with no open burst");
+
+  // A dropped burst closes while its client is still stopped
+  unwritten_in_stop :
+  assert property (resp_unwritten |-> resp_valid && flush && !tag_empty)
+  else $error("FAIL: unwritten close outside a stop");
 
   // A skip happens only when no burst of the client reads the buffer
   skip_alone :
@@ -83,20 +90,22 @@ bind ptd_dma_wr_client ptd_dma_wr_client_chk #(
     .XFER_W   (XFER_W),
     .BURST_W  (BURST_W)
 ) u_wr_client_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .used        (used),
-    .in_open_q   (in_open_q),
-    .issue_grant (issue_grant),
-    .avail       (avail),
-    .beats_sent_q(beats_sent_q),
-    .burst_q     (issue_beats),
-    .skip        (skip),
-    .skip_rows   (skip_rows),
-    .resp_valid  (resp_valid),
-    .tag_empty   (tag_empty),
-    .data_ready  (data_ready),
-    .buf_we      (buf_we),
-    .buf_re      (buf_re),
-    .fill_q      (fill_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .used          (used),
+    .in_open_q     (in_open_q),
+    .issue_grant   (issue_grant),
+    .avail         (avail),
+    .beats_sent_q  (beats_sent_q),
+    .burst_q       (issue_beats),
+    .skip          (skip),
+    .skip_rows     (skip_rows),
+    .resp_valid    (resp_valid),
+    .resp_unwritten(resp_unwritten),
+    .flush         (flush),
+    .tag_empty     (tag_empty),
+    .data_ready    (data_ready),
+    .buf_we        (buf_we),
+    .buf_re        (buf_re),
+    .fill_q        (fill_q)
 );
