@@ -29,7 +29,9 @@ Target          Testbench and runs
 ``test-ram``    RAM wrappers against their macro models
 ``test-siso``   One SISO engine against the model, nine runs and two bound-
                 checker runs that must stop
-``test-dma``    AXI4 manager with five read and five write clients, five seeds
+``test-dma``    AXI4 manager with five read and five write clients, five seeds,
+                and a second build with the stop of the completion client
+                that runs the stop phase alone, two seeds
 ``test-derm``   De-rate-matcher, channel store and output stage, both builds,
                 and the resets under traffic of section 1.5
 ``test-array``  Iteration control and SISO array, twelve runs
@@ -819,8 +821,8 @@ Run                        Build    Stream and bus
                                     ``soak_0006``
 ``soak_cpl_err_race_min``  minimal  Thirteen jobs left of the seed ``soak_0001`` of
                                     the build without options, whose failed record
-                                    write is followed by a record write 10 cycles
-                                    later
+                                    write meets a record write requested before the
+                                    writer takes the failed response
 ``soak_cpl_err_order``     default  The seed ``soak_0138`` with record writes
                                     answered after 1 to 1,001 cycles and a failed
                                     write of record 3
@@ -837,8 +839,8 @@ Run                        Build    Stream and bus
                                     input reads of ``soak_wide_abandon``, five ring
                                     moves on rings of two entries
 ``soak_cpl_err_race``      default  Nineteen jobs left of the wide seed ``wide_0074``,
-                                    whose failed write of record 1 is followed by a
-                                    record write 6 cycles later
+                                    whose failed write of record 1 meets a record
+                                    write shown on AW in the same cycle
 =========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
@@ -924,13 +926,26 @@ write request after a failed response while CPL_ERR.VALID is set). The run
 passes with the fix. Because the fix changes nothing before that cycle, the
 failing write started in it.
 
-``soak_cpl_err_race_min`` still fails against section 6 and stays a known
-failure. Its write of record 5 is requested before the writer takes the failed
-response, which the DMA passes on 3 cycles after the B handshake, so the fix
-above does not reach it. The write then reaches the AW channel 10 cycles after
-the failed response. Closing this window needs the write path to hold back
-completion bursts once a failed completion response is on the port, or fewer
-record writes in flight, and neither has been done.
+``soak_cpl_err_race_min`` failed against section 6. Its write of record 5 was
+requested before the writer took the failed response, which the DMA passes on
+3 cycles after the B handshake, so the fix above did not reach it. The write
+reached the AW channel 10 cycles after the DECERR of records 2 to 4 in cycle
+413. The DMA write path now stops the completion client itself. A failed B
+response of that client sets a stop flag from the B port, and from the next
+cycle a completion burst that has not been shown on AW is dropped from the
+head of the AW queue. Its rows are still read from the send buffer, but its
+W beats are not sent. The transfer at issue and every later one end
+unwritten, and each comes back to the writer with err set and resp OKAY,
+which the writer ignores like every response after a failure. The stop ends
+once the client holds no transfer and requests none, which is before the
+writer can start the rewrite. A burst whose AWVALID rose in the cycle of the
+failed response or earlier stays on AW, because AWVALID must not fall before
+its handshake and no path from the B inputs to AWVALID is allowed. The
+bound checker ``ptd_dma_chk`` asserts ``stop_no_aw`` (no completion burst
+rises on AW from the cycle after a failed response until the client is idle)
+and ``stop_unwritten`` (unwritten responses only in that window). With the
+fix the run passes. No record write starts after cycle 413 until the
+rewrite of records 2 to 7 in cycle 784, after CPL_ERR.VALID is cleared.
 
 The wide seeds run on the generator of this commit are listed below, one at
 a time beside the layouts.
@@ -952,10 +967,15 @@ response of the other range. The generator now gives every failed record
 write of a stream one response, and the two seeds pass with the seeds
 ``wide_0002`` and ``wide_0009`` whose draw that changed.
 
-``soak_cpl_err_race`` fails against section 6 on the default build in the
-same window as ``soak_cpl_err_race_min`` and stays a known failure. The
-write of record 1 gets SLVERR in cycle 6150, and the interrupt reference sees
-a write of record 2 on the AW channel in cycle 6156.
+``soak_cpl_err_race`` failed on the default build. The write of record 1
+gets SLVERR in cycle 6150, and the interrupt reference saw a write of record
+2 on the AW channel in cycle 6156. The reference took a completion write at
+its AW handshake, while section 2.4 counts a burst as requested in the first
+cycle of its AWVALID. With the fix above and the reference taking each write
+at its first AWVALID, the write of record 2 counts as issued in cycle 6150,
+the cycle of the failed response, and is one of the writes whose responses
+change nothing. The run passes, and records 1 and 2 are written again in
+cycle 6334 after the clear in cycle 6197.
 
 On the minimal build ``wide_0004`` meets the record race of
 ``soak_cpl_err_race_min``. Records 4 to 6 are written in cycle 8294, record 3
@@ -966,7 +986,8 @@ completion ring move with a message that names a failed descriptor read.
 With ``+irq_ref`` added it stops in cycle 8401 with the failure text of
 ``soak_cpl_err_race_min``, so no case was added for it. A failure of the
 interrupt reference that follows an unknown STATUS.BUSY does not yet name
-the event that made it unknown.
+the event that made it unknown. The seed ``wide_0004`` has not been run again since the
+stop of the completion client was added.
 
 1.8 Rules without a check
 -------------------------
