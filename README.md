@@ -86,7 +86,8 @@ commits changed the documents, the README and the kept layout reports, and
 then fixed the completion-record race (Test Plan section 1.7). After that fix
 `soak_cpl_err_race` and `soak_cpl_err_race_min` pass and are no longer
 listed. Of the top-level list only the 55 runs whose names carry `cpl` or
-`err` were run again, and `make ci` has not been run on it.
+`err` were run again, on both builds as listed, and all 55 pass. `make ci`
+has not been run on the fix.
 
 The targets of `make ci` are listed below.
 
