@@ -58,4 +58,24 @@ interface ptd_bank_if;
       input k,
       input bank_start
   );
+
+  // Layout pieces of the store
+  modport banks(
+      input rd_en,
+      input rd_row,
+      output rd_entry,
+      input wr_en,
+      input wr_row,
+      input wr_entry
+  );
+  modport sets(
+      input wr_en,
+      input wr_pair,
+      input wr_entry,
+      input wr_soft,
+      input wr_set,
+      output wr_busy,
+      input k,
+      input bank_start
+  );
 endinterface

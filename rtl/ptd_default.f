@@ -53,7 +53,9 @@ rtl/ptd_enc_rsc.sv
 rtl/ptd_enc_seen.sv
 rtl/ptd_enc_write.sv
 rtl/ptd_encoder.sv
+rtl/ptd_ext_banks.sv
 rtl/ptd_ext_hd_port.sv
+rtl/ptd_ext_sets.sv
 rtl/ptd_ext_soft.sv
 rtl/ptd_ext_store.sv
 rtl/ptd_iter_crc.sv

@@ -41,7 +41,9 @@ rtl/ptd_dma_rd_idle.sv
 rtl/ptd_dma_wr.sv
 rtl/ptd_dma_wr_client.sv
 rtl/ptd_dma_wr_idle.sv
+rtl/ptd_ext_banks.sv
 rtl/ptd_ext_hd_port.sv
+rtl/ptd_ext_sets.sv
 rtl/ptd_ext_soft.sv
 rtl/ptd_ext_store.sv
 rtl/ptd_iter_crc.sv

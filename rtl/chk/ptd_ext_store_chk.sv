@@ -131,22 +131,21 @@ module ptd_ext_store_chk
   // builds with soft output, so it is reached by name from the store.
   if (SOFT_OUT_EN) begin : g_soft_fifo
     a_soft_fifo_overflow :
-    assert property (ptd_ext_store.g_soft.u_soft.ret_valid |->
-                     ptd_ext_store.g_soft.u_soft.fifo_count < 2'd2 ||
-                     ptd_ext_store.g_soft.u_soft.fifo_pop)
+    assert property (ptd_ext_store.u_sets.g_soft.u_soft.ret_valid |->
+                     ptd_ext_store.u_sets.g_soft.u_soft.fifo_count < 2'd2 ||
+                     ptd_ext_store.u_sets.g_soft.u_soft.fifo_pop)
     else $error("FAIL: soft stream FIFO overflow");
 
     a_soft_fifo_underflow :
-    assert property (ptd_ext_store.g_soft.u_soft.fifo_pop |->
-                     ptd_ext_store.g_soft.u_soft.fifo_count != '0)
+    assert property (ptd_ext_store.u_sets.g_soft.u_soft.fifo_pop |->
+                     ptd_ext_store.u_sets.g_soft.u_soft.fifo_count != '0)
     else $error("FAIL: soft stream FIFO underflow");
   end
 
 endmodule
 
 bind ptd_ext_store ptd_ext_store_chk #(
-    .SOFT_OUT_EN(SOFT_OUT_EN),
-    .PAIR_W     (PAIR_W)
+    .SOFT_OUT_EN(SOFT_OUT_EN)
 ) u_chk (
     .clk       (clk),
     .rst_n     (rst_n),

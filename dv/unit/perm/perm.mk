@@ -7,7 +7,8 @@ PERM_SRC   := rtl/ptd_pkg.sv rtl/ptd_half_if.sv rtl/ptd_addr_if.sv rtl/ptd_ext_r
               rtl/ptd_ext_wr_if.sv rtl/ptd_bank_if.sv rtl/ptd_hd_rd_if.sv rtl/ptd_soft_rd_if.sv \
               rtl/ptd_ram_1r1w.sv rtl/ptd_ram_1r1w_mask.sv rtl/ptd_perm_map.sv \
               rtl/ptd_perm_blocked.sv \
-              rtl/ptd_perm_net.sv rtl/ptd_ext_hd_port.sv rtl/ptd_ext_soft.sv rtl/ptd_ext_store.sv \
+              rtl/ptd_perm_net.sv rtl/ptd_ext_banks.sv rtl/ptd_ext_hd_port.sv rtl/ptd_ext_soft.sv \
+              rtl/ptd_ext_sets.sv rtl/ptd_ext_store.sv \
               rtl/chk/ptd_perm_net_chk.sv rtl/chk/ptd_ext_store_chk.sv rtl/chk/ptd_soft_rd_chk.sv \
               dv/unit/common/ptd_qpp_tb_pkg.sv dv/unit/perm/ptd_perm_tb.sv
 
