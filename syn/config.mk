@@ -84,7 +84,7 @@ endif
 # than 10 GB for 19,404 cells, and the channel store on its 555 um die passed
 # 19 GB in the first iteration on one thread as on three.
 PTD_PIN_DENSE_UNITS = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_array_glue_flat \
-                      ptd_ext_store_flat ptd_llr_store_flat
+                      ptd_ext_banks_flat ptd_ext_sets_flat ptd_llr_store_flat
 PTD_COMPACT_UNITS   = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_llr_store_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_PIN_DENSE_UNITS)),)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
@@ -101,17 +101,27 @@ ifeq ($(DESIGN_NAME),ptd_agu_table_flat)
 export MACRO_PLACE_HALO = 2 2
 endif
 
-# The macro placer left the extrinsic store with 97 cells it could not
-# legalize at 25 %, and at 22 % with a clock tree 310 ps wide over its flops.
-# Its macros are placed by hand in facing column pairs, which fits 38 %.
-# Each macro takes its own leaf of the clock tree. A default leaf buffer
-# drove four clock pins of 25 fF each and took about 170 ps at the fast
-# corner, so the writes from flops into those macros failed hold.
-ifeq ($(DESIGN_NAME),ptd_ext_store_flat)
-export CORE_UTILIZATION    = 38
-export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_store_macros.tcl
-export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
-                             -macro_clustering_size 2 -macro_clustering_max_diameter 20
+# The extrinsic store is laid out as its sub-banks and its output sets,
+# because the whole store did not fit the detailed router in 24 GB. As one
+# piece, the macro placer left it with 97 cells it could not legalize at 25 %,
+# and at 22 % with a clock tree 310 ps wide over its flops. The macros of both
+# pieces are placed by hand in facing column pairs, and the core must be wide
+# enough for 8 of them side by side (214 um). Each macro takes its own leaf of
+# the clock tree. A default leaf buffer drove four clock pins of 25 fF each
+# and took about 170 ps at the fast corner, so the writes from flops into
+# those macros failed hold.
+PTD_EXT_UNITS = ptd_ext_banks_flat ptd_ext_sets_flat
+ifneq ($(filter $(DESIGN_NAME),$(PTD_EXT_UNITS)),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+                  -macro_clustering_size 2 -macro_clustering_max_diameter 20
+endif
+ifeq ($(DESIGN_NAME),ptd_ext_banks_flat)
+export CORE_UTILIZATION    = 24
+export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_banks_macros.tcl
+endif
+ifeq ($(DESIGN_NAME),ptd_ext_sets_flat)
+export CORE_UTILIZATION    = 30
+export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_sets_macros.tcl
 endif
 
 # The channel store is nearly all macro area with a few thousand cells along

@@ -63,16 +63,14 @@ create_clock -name io_clock -period $clk_period
 #                       3,147 endpoints failed hold by up to 204 ps and hold
 #                       repair stopped at its buffer limit. With it, 191
 #                       failed hold by up to 12 ps before repair.
-#   ptd_ext_store_flat  600 ps on the 290 um die of 38 % utilization, on
+#   ptd_ext_banks_flat, ptd_ext_sets_flat
+#                       600 ps, taken over from the whole store before it
+#                       was split and not yet measured on either piece. On
+#                       the store's 290 um die of 38 % utilization, on
 #                       placement parasitics after clock-tree synthesis with
-#                       one leaf buffer per macro. The tree reaches its 3,944
+#                       one leaf buffer per macro, the tree reached its 3,944
 #                       flops at 583 to 723 ps (mean 613) and its 176 macros
-#                       at 536 to 725 ps. Setup passes from 500 to 700 ps
-#                       (+110.0 ps at 600). At 600 ps, 372 endpoints fail
-#                       hold before repair: 213 soft-output port bits by up
-#                       to 13.7 ps, and writes from flops into the
-#                       soft-output and hard-decision macros by up to
-#                       64.9 ps.
+#                       at 536 to 725 ps, and setup passed from 500 to 700 ps.
 #   ptd_derm_expand_flat
 #                       240 ps over 1,170 flops (226 to 252 ps) on the 89 um
 #                       die, on placement parasitics after clock-tree
@@ -124,7 +122,8 @@ set piece_latency {
   ptd_agu_table_flat      600
   ptd_job_queue_flat      400
   ptd_dma_wr_clients_flat 340
-  ptd_ext_store_flat      600
+  ptd_ext_banks_flat      600
+  ptd_ext_sets_flat       600
   ptd_derm_expand_flat    240
   ptd_derm_wb_flat        250
   ptd_enc_core_flat       225

@@ -1,32 +1,26 @@
 # =============================================================================
-# ptd_ext_store_macros.tcl : macro placement of the extrinsic store
+# ptd_ext_sets_macros.tcl : macro placement of the output sets
 # =============================================================================
 # Every macro has its pins on one edge, so the macros stand in column pairs
 # that face each other across a logic channel and abut back to back. The two
 # parities of a bank share a channel in each band, because the natural-order
-# reads take both parities of a bank at once. The extrinsic banks form the
-# top band, the soft-output sets the bottom band and the hard-decision sets a
-# band in between, with room above and below it for the read assembly.
-set ext_width    8.36
-set ext_height   33.6
+# reads take both parities of a bank at once. The soft-output sets form the
+# bottom band and the hard-decision sets the top band, with room between and
+# above them for the read assembly.
 set small_width  6.08
 set small_height 16.8
 
-set ext_channel  10.0
 set soft_channel 14.56
 set hd_channel   12.0
 set band_gap     12.0
 
-set ext_pitch   [expr { 2 * $ext_width + $ext_channel }]
-set soft_pitch  [expr { 2 * $small_width + $soft_channel }]
-set hd_pitch    [expr { 2 * $small_width + $hd_channel }]
-set ext_rows    3
-set soft_rows   6
-set hd_rows     2
+set soft_pitch [expr { 2 * $small_width + $soft_channel }]
+set hd_pitch   [expr { 2 * $small_width + $hd_channel }]
+set soft_rows  6
+set hd_rows    2
 
-set block_width  [expr { 8 * max($ext_pitch, $soft_pitch) }]
-set block_height [expr { $soft_rows * $small_height + $band_gap + $hd_rows * $small_height \
-                         + $band_gap + $ext_rows * $ext_height }]
+set block_width  [expr { 8 * max($soft_pitch, $hd_pitch) }]
+set block_height [expr { $soft_rows * $small_height + $band_gap + $hd_rows * $small_height }]
 
 set block      [ord::get_db_block]
 set micron     [expr { double([$block getDbUnitsPerMicron]) }]
@@ -35,9 +29,11 @@ set core_left  [expr { [$core xMin] / $micron }]
 set core_right [expr { [$core xMax] / $micron }]
 set core_low   [expr { [$core yMin] / $micron }]
 set core_high  [expr { [$core yMax] / $micron }]
-set center_x   [expr { ($core_left + $core_right) / 2.0 }]
-set left       [expr { round($center_x - $block_width / 2.0) }]
-set bottom     [expr { round(($core_low + $core_high - $block_height) / 2.0) }]
+if { $block_width > $core_right - $core_left || $block_height > $core_high - $core_low } {
+  error "ptd_ext_sets_macros: block of $block_width x $block_height um does not fit the core"
+}
+set left   [expr { round(($core_left + $core_right - $block_width) / 2.0) }]
+set bottom [expr { round(($core_low + $core_high - $block_height) / 2.0) }]
 
 # Macros by group, found by name because the netlist keeps the brackets of
 # the generate blocks escaped
@@ -52,10 +48,8 @@ foreach inst [$block getInsts] {
     set soft($bank,$set,$col) $name
   } elseif { [regexp "u_(crc|out)_port\\.g_slice${index}\\." $name -> port slice] } {
     set hd($slice,$port) $name
-  } elseif { [regexp "u_ext_store\\.g_bank${index}\\..*g_row${index}" $name -> bank row] } {
-    set ext($bank,$row) $name
   } else {
-    error "ptd_ext_store_macros: no place for macro $name"
+    error "ptd_ext_sets_macros: no place for macro $name"
   }
 }
 
@@ -100,16 +94,4 @@ for { set bank 0 } { $bank < 8 } { incr bank } {
   }
   set x [expr { $hd_left + $bank * $hd_pitch }]
   place_pair $x $y $small_width $small_height $hd_channel {*}$column
-}
-
-# Extrinsic band
-set y [expr { $y + $hd_rows * $small_height + $band_gap }]
-for { set bank 0 } { $bank < 8 } { incr bank } {
-  set column {}
-  foreach parity {0 1} {
-    set sub_bank [expr { 2 * $bank + $parity }]
-    lappend column [list $ext($sub_bank,0) $ext($sub_bank,1) $ext($sub_bank,2)]
-  }
-  set x [expr { $left + $bank * $ext_pitch }]
-  place_pair $x $y $ext_width $ext_height $ext_channel {*}$column
 }
