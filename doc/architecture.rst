@@ -450,6 +450,14 @@ independently, so each has its own copy of the 16 slice RAMs. Each set keeps
 the geometry of the job that wrote it, because the output stage reads it
 after the next job has switched in.
 
+The store is built from two units, which are laid out as separate pieces.
+``ptd_ext_banks`` holds the 16 sub-banks. ``ptd_ext_sets`` holds the geometry
+of both sets, the register that delays the decision writes by a cycle, the
+two hard-decision read ports and the soft-output sets with their read port.
+Each unit takes its part of the bank port of ``ptd_perm_net`` through its own
+modport of ``ptd_bank_if`` (``banks`` and ``sets``), and no signal passes
+between the two.
+
 6.4 Iteration control
 ---------------------
 
@@ -739,7 +747,7 @@ Unit               Array                       Bits    Reason for flops
                                                        copies and still not take the field writes.
 =================  ==========================  ======  ===================================================
 
-The hard-decision sets of ``ptd_ext_store`` (13,312 bits) are held in 32
+The hard-decision sets of ``ptd_ext_sets`` (13,312 bits) are held in 32
 ``ptd_ram_1r1w_mask`` instances of 32x32, one per slice and reader, which map
 onto fakeregfile_32x46 macros.
 
