@@ -109,7 +109,9 @@ endif
 # enough for 8 of them side by side (214 um). Each macro takes its own leaf of
 # the clock tree. A default leaf buffer drove four clock pins of 25 fF each
 # and took about 170 ps at the fast corner, so the writes from flops into
-# those macros failed hold.
+# those macros failed hold. The banks piece is nearly all macro area (13,300
+# of 13,600 um2 after synthesis), and at 24 % its core is about 235 um wide.
+# The sets piece at 27 % gets about 239 um for its 15,400 um2.
 PTD_EXT_UNITS = ptd_ext_banks_flat ptd_ext_sets_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_EXT_UNITS)),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
@@ -120,7 +122,7 @@ export CORE_UTILIZATION    = 24
 export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_banks_macros.tcl
 endif
 ifeq ($(DESIGN_NAME),ptd_ext_sets_flat)
-export CORE_UTILIZATION    = 30
+export CORE_UTILIZATION    = 27
 export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_sets_macros.tcl
 endif
 

@@ -205,12 +205,13 @@ kept layout against this release.
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  pass
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  pass
-ptd_ext_store_flat        FAIL no kept reports
+ptd_ext_sets_flat         FAIL no kept reports
 ptd_array_glue_flat          38174     43519     43519         0     339.7     100.3     770.3      49.5   d238a31      1:32      15.4  pass
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
 ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  pass
 ptd_llr_store_flat        FAIL no kept reports
+ptd_ext_banks_flat        FAIL no kept reports
 ptd_csr_flat                  2362      2615      2615         0     717.6      24.9    1179.1      49.8   0b7dca7      0:22       3.5  pass
 ptd_output_flat               8776     13031     13031         0     976.3      13.1    1260.7      48.3   8e8d557      0:29       4.0  pass
 ptd_agu_core_flat            21267     24117     24117         0     727.2      38.1    1151.2      42.8   8e8d557      0:45       7.3  pass
@@ -348,19 +349,28 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     2 um halo 97 cells could not be legalized between the soft-output
     macros, and at 22 % (381 um die) the clock tree was 310 ps wide over its
     flops, so about 4,000 endpoints failed hold before repair. Its macros
-    are now placed by `syn/ptd_ext_store_macros.tcl` in facing column pairs
-    at 38 % (290 um die), with one clock leaf per macro and a port latency
-    of 600 ps. After clock-tree synthesis setup passes by 110.0 ps and 372
-    endpoints fail hold by up to 64.9 ps before repair. The layout of that
-    floorplan, the fourth attempt at this unit, ended in detailed routing,
-    where the kernel stopped the router for memory at 23.2 GB on 5 threads,
-    30 % through the first iteration (16,292 violations at 10 %). Global
-    routing had finished in 40 minutes, and its hold repair (236 buffers)
-    left 1,779 endpoints failing, the worst by 54.8 ps at the soft-output
-    ports (`soft_rd_data`). Best figure: placed and globally routed, setup
-    met, hold failing by 54.8 ps at the ports. This unit does not fit the
-    detailed router in this machine's 24 GB and is listed after its
-    attempts.
+    were then placed by hand in facing column pairs at 38 % (290 um die),
+    with one clock leaf per macro and a port latency of 600 ps. After
+    clock-tree synthesis setup passes by 110.0 ps and 372 endpoints fail
+    hold by up to 64.9 ps before repair. The layout of that floorplan, the
+    fourth attempt at this unit, ended in detailed routing, where the kernel
+    stopped the router for memory at 23.2 GB on 5 threads, 30 % through the
+    first iteration (16,292 violations at 10 %). Global routing had finished
+    in 40 minutes, and its hold repair (236 buffers) left 1,779 endpoints
+    failing, the worst by 54.8 ps at the soft-output ports (`soft_rd_data`).
+    Best figure: placed and globally routed, setup met, hold failing by 54.8
+    ps at the ports. As one piece this unit does not fit the detailed router
+    in this machine's 24 GB. It is now split into two layout pieces,
+    `ptd_ext_banks_flat` with the 16 sub-banks (48 macros) and
+    `ptd_ext_sets_flat` with the output sets (128 macros) and nearly all of
+    the logic. Each has its macros placed in facing column pairs by its own
+    script (`syn/ptd_ext_banks_macros.tcl`, `syn/ptd_ext_sets_macros.tcl`)
+    and carries the old latency of 600 ps until its own is measured.
+    Synthesis at 450 MHz (WC, before placement) gives the banks piece 1,162
+    cells (32 flops, 48 macros) with a worst setup slack of +1,241.8 ps and
+    the sets piece 42,771 cells (3,912 flops, 128 macros) with +897.8 ps, so
+    the sets piece keeps almost every cell of the whole store (44,356).
+    Neither piece has been laid out.
   - `ptd_agu_table` (49,847 cells, 96 macros) failed setup after clock-tree
     synthesis by 290.9 ps from the read-row register of a table RAM through
     the row select to `read_addr`. The rotated lane reads are now
