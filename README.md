@@ -370,7 +370,10 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     cells (32 flops, 48 macros) with a worst setup slack of +1,241.8 ps and
     the sets piece 42,771 cells (3,912 flops, 128 macros) with +897.8 ps, so
     the sets piece keeps almost every cell of the whole store (44,356).
-    Neither piece has been laid out.
+    Neither piece has been laid out. The floorplan of the banks piece places
+    its 48 macros by its script on a 240 um die, and its first global
+    placement then diverged (GPL-0305) at an overflow of 0.12 with 384 um2
+    of movable cells.
   - `ptd_agu_table` (49,847 cells, 96 macros) failed setup after clock-tree
     synthesis by 290.9 ps from the read-row register of a table RAM through
     the row select to `read_addr`. The rotated lane reads are now
