@@ -1,19 +1,15 @@
 // =============================================================================
-// ptd_ext_store_flat.sv : flat-port wrapper of ptd_ext_store for layout
+// ptd_ext_sets_flat.sv : flat-port wrapper of ptd_ext_sets for layout
 // =============================================================================
 
-module ptd_ext_store_flat
+module ptd_ext_sets_flat
   import ptd_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic [EXT_SUBBANKS-1:0] banks_rd_en,
-    input logic [EXT_SUBBANKS-1:0][EXT_ROW_W-1:0] banks_rd_row,
-    output ext_entry_t [EXT_SUBBANKS-1:0] banks_rd_entry,
     input logic [EXT_SUBBANKS-1:0] banks_wr_en,
-    input logic [EXT_SUBBANKS-1:0][EXT_ROW_W-1:0] banks_wr_row,
     input logic [EXT_SUBBANKS-1:0][K_W-1-1:0] banks_wr_pair,
-    input ext_entry_t [EXT_SUBBANKS-1:0] banks_wr_entry,
+    input logic [EXT_SUBBANKS-1:0] banks_wr_hd,
     input logic [EXT_SUBBANKS-1:0][SOFT_W-1:0] banks_wr_soft,
     input logic banks_wr_set,
     output logic banks_wr_busy,
@@ -41,13 +37,17 @@ module ptd_ext_store_flat
   ptd_hd_rd_if out_rd ();
   ptd_soft_rd_if soft_rd ();
 
-  assign banks.rd_en = banks_rd_en;
-  assign banks.rd_row = banks_rd_row;
-  assign banks_rd_entry = banks.rd_entry;
+  // The sets take only the decision bit of each written entry, so the piece
+  // has no pins for the other fields
+  always_comb begin
+    for (int s = 0; s < EXT_SUBBANKS; s++) begin
+      banks.wr_entry[s]    = '0;
+      banks.wr_entry[s].hd = banks_wr_hd[s];
+    end
+  end
+
   assign banks.wr_en = banks_wr_en;
-  assign banks.wr_row = banks_wr_row;
   assign banks.wr_pair = banks_wr_pair;
-  assign banks.wr_entry = banks_wr_entry;
   assign banks.wr_soft = banks_wr_soft;
   assign banks.wr_set = banks_wr_set;
   assign banks_wr_busy = banks.wr_busy;
@@ -72,10 +72,10 @@ module ptd_ext_store_flat
   assign soft_rd_last = soft_rd.last;
   assign soft_rd.ready = soft_rd_ready;
 
-  ptd_ext_store u_ext_store (
+  ptd_ext_sets u_ext_sets (
       .clk(clk),
       .rst_n(rst_n),
-      .banks(banks.store),
+      .banks(banks.sets),
       .crc_rd(crc_rd.store),
       .out_rd(out_rd.store),
       .soft_rd(soft_rd.store)
