@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # =============================================================================
-# equiv_piece.sh : layout piece of an earlier tree against this release
+# equiv_piece.sh : layout piece of an earlier tree against a release tree
 # =============================================================================
-# Usage: equiv_piece.sh PIECE TREE [REF]   (REF defaults to HEAD)
+# Usage: equiv_piece.sh PIECE TREE [RELEASE]   (RELEASE defaults to HEAD)
 #
 # Both trees are exported from git, so uncommitted edits are not seen. Exit
 # status 0 means no synthesizable change or a closed proof, and anything else
-# (a build error, a time-out, an unproven signal) is a failure.
+# (a build error, a time-out, an unproven signal, a mismatch after reset) is a
+# failure. The last line of the output, also kept in summary.txt of the build
+# folder, gives the result of the piece.
 set -euo pipefail
 piece=$1
 tree=$2
@@ -17,6 +19,15 @@ yosys=${YOSYS:-yosys}
 timeout_s=${EQUIV_TIMEOUT:-3600}
 export EQUIV_SEQ=${EQUIV_SEQ:-2}
 export EQUIV_INDUCT_ARGS=${EQUIV_INDUCT_ARGS:-}
+export EQUIV_RESET=${EQUIV_RESET:-rst_n}
+export EQUIV_RESET_CYCLES=${EQUIV_RESET_CYCLES:-1}
+export EQUIV_RESET_DEPTH=${EQUIV_RESET_DEPTH:-10}
+
+# The check from reset must reach past the induction window
+if [ "$EQUIV_RESET_DEPTH" -le "$EQUIV_SEQ" ]; then
+  echo "equiv: EQUIV_RESET_DEPTH must exceed EQUIV_SEQ"
+  exit 2
+fi
 
 rm -rf "$build"
 mkdir -p "$build/gold" "$build/gate"
@@ -118,7 +129,8 @@ cat "$build/changes.txt"
 # after the list
 case "${EQUIV_PROVE:-auto}:$changed" in
   never:* | auto:0)
-    echo "equiv: $piece, $([ $changed = 0 ] && echo no || echo a) synthesizable change since $tree"
+    result="$([ $changed = 0 ] && echo "no change" || echo "changed, not proven")"
+    echo "equiv: $piece $tree $ref $result" | tee "$build/summary.txt"
     exit 0
     ;;
 esac
@@ -126,15 +138,39 @@ esac
 # =============================================================================
 # Proof
 # =============================================================================
+# The induction of equiv_induct shows that the two sides cannot diverge once
+# every matched signal has agreed for EQUIV_SEQ cycles. The bounded check from
+# reset gives the first cycles after reset, so together they cover every
+# cycle after the first reset cycle. Both run, and each must pass.
 echo "equiv: proving $piece of $ref against $tree"
-status=0
-DESIGN_NAME=$piece EQUIV_GOLD=$build/gold.il EQUIV_GATE=$build/gate.il \
-  /usr/bin/time -f "equiv: %e s, peak %M KB" -o "$build/time.txt" \
-  timeout "$timeout_s" "$yosys" -q -l "$build/prove.log" -c syn/equiv_prove.tcl > /dev/null || status=$?
-cat "$build/time.txt"
-grep -E 'Found [0-9]+ \$equiv|Of those cells|unproven|Proved [0-9]+' "$build/prove.log" | tail -6 || true
-if [ $status != 0 ]; then
-  echo "equiv: FAIL $piece (exit $status, log $build/prove.log)"
-  exit 1
-fi
-echo "equiv: PASS $piece"
+run_step() {
+  local step=$1 script=$2 status=0
+  shift 2
+  /usr/bin/time -f "%e %M" -o "$build/$step.time" \
+    timeout "$timeout_s" env "$@" "$yosys" -q -l "$build/$step.log" -c "$script" \
+    > /dev/null 2>&1 || status=$?
+  local seconds=0 peak_kb=0
+  read -r seconds peak_kb < <(tail -1 "$build/$step.time") || true
+  printf -v "${step}_figures" '%s s, %s MB' "${seconds%.*}" $((peak_kb / 1024))
+  return $status
+}
+
+induct=PASS
+run_step induct syn/equiv_prove.tcl DESIGN_NAME="$piece" EQUIV_GOLD="$build/gold.il" \
+  EQUIV_GATE="$build/gate.il" || induct=FAIL
+cells=$(grep -oE 'Found [0-9]+ \$equiv' "$build/induct.log" | head -1 | grep -oE '[0-9]+' || echo 0)
+grep -E 'Found [0-9]+ \$equiv|Of those cells|unproven|Proved [0-9]+' "$build/induct.log" | tail -6 || true
+echo "equiv: induction $induct, $cells \$equiv cells, $induct_figures (log $build/induct.log)"
+
+reset=PASS
+run_step reset syn/equiv_reset.tcl DESIGN_NAME="$piece" EQUIV_GOLD="$build/gold.il" \
+  EQUIV_GATE="$build/gate.il" || reset=FAIL
+grep -E 'SAT (proof finished|temporal)|failed|SUCCESS|ERROR' "$build/reset.log" | tail -4 || true
+echo "equiv: reset $reset, $EQUIV_RESET low for $EQUIV_RESET_CYCLES cycle(s), cycles 2 to" \
+  "$EQUIV_RESET_DEPTH compared, $reset_figures (log $build/reset.log)"
+
+result=PASS
+[ $induct = PASS ] && [ $reset = PASS ] || result=FAIL
+echo "equiv: $piece $tree $ref $result (induction $induct, $cells cells, $induct_figures;" \
+  "reset $reset, depth $EQUIV_RESET_DEPTH, $reset_figures)" | tee "$build/summary.txt"
+[ $result = PASS ]

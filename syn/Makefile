@@ -19,7 +19,7 @@ PNR_UNITS ?= ptd_siso_engine ptd_perm_net_flat ptd_ext_store_flat ptd_array_glue
              ptd_dma_wr_clients_flat ptd_encoder_body_flat ptd_enc_core_flat ptd_enc_seen \
              ptd_enc_output_flat
 
-.PHONY: synth floorplan pnr pnr-all pnr-report keep keep-synth timing units equiv
+.PHONY: synth floorplan pnr pnr-all pnr-report keep keep-synth timing units equiv equiv-kept
 
 # Synthesis followed by the setup summary at the slow corner and the unit
 # breakdown
@@ -104,8 +104,12 @@ units:
 	$(FLOW) run RUN_SCRIPT=$(abspath units.tcl) UNITS_STAGE=$(UNITS_STAGE) \
 	  UNITS_EXPAND="$(UNITS_EXPAND)" RUN_LOG_NAME_STEM=units_$(UNITS_STAGE)
 
-# A layout piece of an earlier tree against the same piece of this release
-# (PIECE=ptd_derm_body_flat TREE=02b03d8)
+# A layout piece of an earlier tree against the same piece of a release tree
+# (PIECE=ptd_derm_body_flat TREE=02b03d8, RELEASE=HEAD when not given)
 equiv:
 	test -n "$(PIECE)" -a -n "$(TREE)"
-	cd .. && scripts/equiv_piece.sh $(PIECE) $(TREE)
+	cd .. && scripts/equiv_piece.sh $(PIECE) $(TREE) $(RELEASE)
+
+# Every kept layout against a release tree (RELEASE=HEAD when not given)
+equiv-kept:
+	cd .. && scripts/equiv_kept.sh $(RELEASE)

@@ -3,32 +3,9 @@
 # =============================================================================
 yosys -import
 
-set top   $::env(DESIGN_NAME)
 set steps $::env(EQUIV_SEQ)
 
-# =============================================================================
-# Both sides
-# =============================================================================
-# Cut sub-units are gone from both, so every remaining module is flattened.
-# Memories are mapped to flops, which the SAT passes can model.
-foreach side {gold gate} {
-  design -reset
-  read_rtlil $::env(EQUIV_[string toupper $side])
-  hierarchy -top $top
-  setattr -mod -unset keep_hierarchy
-  yosys proc
-  flatten
-  opt_clean
-  memory
-  opt -fast
-  stat
-  yosys rename $top $side
-  design -stash $side
-}
-
-design -reset
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
+source [file join [file dirname [info script]] equiv_sides.tcl]
 
 # =============================================================================
 # Proof
