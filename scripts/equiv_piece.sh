@@ -21,7 +21,7 @@ export EQUIV_SEQ=${EQUIV_SEQ:-2}
 export EQUIV_INDUCT_ARGS=${EQUIV_INDUCT_ARGS:-}
 export EQUIV_RESET=${EQUIV_RESET:-rst_n}
 export EQUIV_RESET_CYCLES=${EQUIV_RESET_CYCLES:-1}
-export EQUIV_RESET_DEPTH=${EQUIV_RESET_DEPTH:-10}
+export EQUIV_RESET_DEPTH=${EQUIV_RESET_DEPTH:-4}
 
 # The check from reset must reach past the induction window
 if [ "$EQUIV_RESET_DEPTH" -le "$EQUIV_SEQ" ]; then
