@@ -190,14 +190,18 @@ the hold-buffer limit. The array glue's tree d238a31 has the synthesizable
 RTL of the array units of this release. After the layouts of `ptd_output`
 and of the two `ptd_derm` pieces, the set-up steps of `ptd_derm_setup`
 became an enumeration with the same encoding, and several widths of
-`ptd_derm` and `ptd_output` were named. Of the kept layouts, only `ptd_output_flat` and
-`ptd_derm_body_flat` have synthesizable files that changed since their trees.
-Each is proven equivalent to the piece of its own tree by
-`scripts/equiv_piece.sh`, which reads both trees as the flow reads them (the
-cut of `syn/cut.tcl` included) and runs the Yosys equivalence passes. The
-output unit closed with 3,813 `$equiv` cells in 47 s and the derm body with
-4,134 cells in 6 min 39 s at 0.44 GB. The proof is the induction of
-`equiv_induct` and does not cover the start from reset. The byte window's
+`ptd_derm` and `ptd_output` were named. Of the kept layouts,
+`ptd_output_flat`, `ptd_agu_core_flat` and `ptd_derm_body_flat` have
+synthesizable files that changed since their trees. Each is compared with the
+piece of its own tree by `scripts/equiv_piece.sh`, which reads both trees as
+the flow reads them (the cut of `syn/cut.tcl` included). It proves by the
+induction of `equiv_induct` that the pieces cannot diverge once their matched
+signals agree, and then checks with `sat` that those signals agree in cycles
+2 to 4 after a reset in cycle 1. The AGU core is proven from reset (4,597
+`$equiv` cells, induction 3 min 45 s at 0.42 GB, reset step 12 min 58 s at
+0.91 GB). The output unit passes the induction (3,813 cells in 28 s), and
+the derm body passed it in an earlier run (4,134 cells), but neither is
+proven from reset (see Known issues). The byte window's
 files are unchanged since tree 8e8d557. `syn/signoff/README.rst` gives every
 kept layout against this release.
 
@@ -322,6 +326,14 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   file-by-file output (`--output-groups 0`), and `make test-gl-top` has not
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
+* The kept layouts of `ptd_output` and the derm body are not proven
+  equivalent to this release from reset. Their synthesizable files changed
+  since their trees, and they have passed only the induction step of
+  `scripts/equiv_piece.sh`. Its reset step (`sat` on both copies unrolled
+  from reset) had no result after 8 min 35 s at depth 10 on the output unit
+  and was not rerun at the default depth 4, and it was not run on the derm
+  body. It fails as it should on a planted change of one reset value
+  (`syn/signoff/README.rst`).
 * Layout (`make -C syn pnr-report`, table above) is clean and kept for
   `ptd_siso_engine`, `ptd_perm_net`, the SISO array glue, `ptd_iter_ctrl`,
   `ptd_csr`, `ptd_output`, `ptd_agu` without its table, the body, byte
