@@ -208,8 +208,13 @@ signals agree, and then checks with `sat` that those signals agree in cycles
 0.91 GB). The output unit passes the induction (3,813 cells in 28 s), and
 the derm body passed it in an earlier run (4,134 cells), but neither is
 proven from reset (see Known issues). The byte window's
-files are unchanged since tree 8e8d557. `syn/signoff/README.rst` gives every
-kept layout against this release.
+files are unchanged since tree 8e8d557. The stop of the completion client
+after a failed response changed the DMA write engine and its clients after
+those layouts, so the kept layouts of the DMA body and write clients are of
+an earlier function and must be laid out again, and the read clients carry a
+tied-off input of the burst generator that is not yet proven. The extrinsic
+store is now laid out as two pieces, neither laid out yet.
+`syn/signoff/README.rst` gives every kept layout against tree 8410342.
 
 ```
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
