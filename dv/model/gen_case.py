@@ -350,9 +350,19 @@ def build_job(case, spec, number):
     share_out = spec.get("out_buffer")
     if share_out is not None:
         names = ("out_addr", "soft_addr") if d.get("soft_out") and ring == job.RING_DEC else ("out_addr",)
+        sizes = {"out_addr": k // 8 if ring == job.RING_DEC else -(-e // 8), "soft_addr": k}
         shared = case.out_buffers.setdefault((ring, share_out), {})
         for name in names:
-            d[name] = shared.setdefault(name, d[name])
+            shared.setdefault(name, (d[name], sizes[name]))
+        for name in names:
+            target, shift = spec.get("out_at", {}).get(name, (name, 0))
+            shift = as_int(shift)
+            base, size = shared[target]
+            d[name] = base + shift
+
+            # A shifted buffer must stay inside the checked bytes of its target
+            if shift and (shift < -GUARD_BYTES or shift + sizes[name] > size + GUARD_BYTES):
+                raise ValueError(f"{name} of job {number} leaves the checked bytes of {share_out}")
 
     # unused addresses still point somewhere harmless
     for name in ("in_addr", "harq_addr", "table_addr", "out_addr", "soft_addr"):
