@@ -3679,6 +3679,7 @@ module ptd_tb_tests
         "cpl_phase_restart",
         "cpl_base_busy",
         "cpl_cons_ignored",
+        "cpl_cons_take",
         "irq_coal_edges",
         "irq_mask_pending",
         "irq_w1c_race"
@@ -4283,6 +4284,143 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // CPL_CONS written in the cycle a record is taken
+  // ===========================================================================
+  localparam int unsigned TAKE_LOG2 = 2;
+  localparam int unsigned TAKE_SIZE = 1 << TAKE_LOG2;
+  localparam int unsigned TAKE_MARGIN = 3;
+  localparam int unsigned TAKE_WINDOW = 200;
+
+  typedef struct packed {
+    longint unsigned hard;
+    longint unsigned record;
+    longint unsigned effect;
+  } take_round_t;
+
+  // First write of this round that covers a completion slot
+  function automatic longint unsigned slot_write_at(input int unsigned from,
+                                                    input int unsigned slot);
+    longint unsigned address = u_drv.record_address(slot);
+    for (int unsigned n = from; n < write_log.size(); n++) begin
+      if (write_log[n].id == WID_CPL && write_log[n].addr <= address &&
+          address < write_log[n].addr + 64'(write_log[n].beats) * CPL_BYTES) begin
+        return write_log[n].requested;
+      end
+    end
+    fail($sformatf("no record write of slot %0d", slot));
+    return 0;
+  endfunction
+
+  // First hard-decision write response of this round
+  function automatic longint unsigned hard_answer_at(input int unsigned from);
+    for (int unsigned n = from; n < write_log.size(); n++) begin
+      if (write_log[n].id == WID_HARD && write_log[n].answered != 0) return write_log[n].answered;
+    end
+    fail("no hard-decision write response");
+    return 0;
+  endfunction
+
+  // Two records pending, so the third job of the round takes the last free
+  // slot and the fourth waits for the CPL_CONS write. With start 0 the write
+  // follows the third record write, otherwise it is issued in that cycle.
+  // Times are counted from the doorbell of the last two jobs.
+  task automatic take_round(input int unsigned round, input longint unsigned start,
+                            output take_round_t seen, output longint unsigned lead);
+    int unsigned            base = u_drv.consumed;
+    int unsigned            from;
+    int unsigned            responses;
+    longint unsigned        doorbell;
+    longint unsigned        issued;
+    longint unsigned        effect;
+    longint unsigned        written;
+    logic            [31:0] value;
+
+    for (int i = 0; i < 2; i++) void'(post_plain(0, 32'hCA_0000 + 4 * round + i));
+    u_drv.doorbell(0);
+    u_drv.wait_records(base + 2, JOB_TIMEOUT);
+    idle(50);
+
+    from = write_log.size();
+    responses = cpl_responses();
+    for (int i = 2; i < 4; i++) void'(post_plain(0, 32'hCA_0000 + 4 * round + i));
+    u_drv.doorbell(0);
+    doorbell = u_axil.accept_cycle + WRITE_EFFECT;
+    if (start == 0) begin
+      wait_response(responses, effect);
+      idle(20);
+    end else begin
+      wait_probe(doorbell + start);
+    end
+    issued = cycle;
+    timed_write(R_CPL_CONS, 32'((base + 1) % TAKE_SIZE), effect);
+    lead = effect - issued;
+    expect_reg(R_CPL_CONS, 32'((base + 1) % TAKE_SIZE), "CPL_CONS one past the first record");
+
+    // The fourth record is never given the slot before the one empty slot
+    // moves, and it still comes
+    u_drv.wait_records(base + 4, JOB_TIMEOUT);
+    written = slot_write_at(from, (base + 3) % TAKE_SIZE);
+    if (written <= effect) begin
+      fail($sformatf("round %0d: record write %0d, CPL_CONS effect %0d", round, written, effect));
+    end
+    seen.hard   = hard_answer_at(from) - doorbell;
+    seen.record = slot_write_at(from, (base + 2) % TAKE_SIZE) - doorbell;
+    seen.effect = effect - doorbell;
+
+    u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
+    u_axil.read_ok(R_CPL_PROD, value);
+    if (value[15:0] != 16'(u_drv.cpl_cons))
+      fail($sformatf("CPL_PROD %0d after round %0d", value, round));
+  endtask
+
+  // The take is not seen at the ports, so the write is swept one cycle per
+  // round from before the hard-decision write response of the third job to
+  // after its record write, which bound the take. Every round must repeat the
+  // timing of the first, or the sweep does not cover the window.
+  task automatic test_cpl_cons_take();
+    take_round_t     calibration;
+    take_round_t     seen;
+    longint unsigned lead;
+    longint unsigned first;
+    longint unsigned last;
+    bit              covered     [TAKE_WINDOW];
+    int unsigned     round = 0;
+
+    covered = '{default: 1'b0};
+    u_drv.auto_ack = 1'b0;
+    u_axil.no_gap = 1'b1;
+    start_rings(4, 4, TAKE_LOG2);
+
+    take_round(round++, 0, calibration, lead);
+    first = calibration.hard - TAKE_MARGIN;
+    last  = calibration.record + TAKE_MARGIN;
+    if (calibration.hard <= lead + TAKE_MARGIN || last - first >= TAKE_WINDOW) begin
+      fail($sformatf("take window from %0d to %0d cycles after the doorbell", first, last));
+    end
+    note($sformatf(
+         "take window %0d to %0d cycles after the doorbell, write lead %0d", first, last, lead));
+
+    for (longint unsigned offset = first; offset <= last; offset++) begin
+      take_round(round++, offset - lead, seen, lead);
+      if (seen.hard != calibration.hard || seen.record != calibration.record) begin
+        note($sformatf(
+             "round %0d: hard response %0d, record write %0d", round - 1, seen.hard, seen.record));
+      end else if (seen.effect >= first && seen.effect <= last) begin
+        covered[seen.effect-first] = 1'b1;
+      end
+    end
+    for (longint unsigned offset = first; offset <= last; offset++) begin
+      if (!covered[offset-first]) begin
+        fail($sformatf("CPL_CONS effect %0d cycles after the doorbell not swept", offset));
+      end
+    end
+    note($sformatf("%0d rounds, CPL_CONS effect swept from %0d to %0d", round, first, last));
+    u_axil.no_gap  = 1'b0;
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
   // Coalescing thresholds at their edge values
   // ===========================================================================
   task automatic test_irq_coal_edges();
@@ -4516,6 +4654,14 @@ module ptd_tb_tests
     @(start);
     if (selected == "cpl_cons_ignored") begin
       test_cpl_cons_ignored();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "cpl_cons_take") begin
+      test_cpl_cons_take();
       finished = 1'b1;
     end
   end
