@@ -323,6 +323,30 @@ Runs                                Section  Rule and check
                                              positions that are not sent and with sparse masks
                                              that wrap the buffer several times. The last
                                              output byte carries zeros above bit E mod 8.
+``out_overlap`` and                 4.4      Four decode jobs share their hard-decision and
+``out_overlap_min``                 11       soft-output buffers at byte offsets, and a later
+                                             job's hard decisions lie in an earlier job's soft
+                                             output and its soft output over hard decisions.
+                                             Four encode jobs share an output buffer in the
+                                             same way. Some buffers start before or end after
+                                             the one they overlap, within its 64 guard bytes.
+                                             Every byte is compared with the model, which keeps
+                                             the later job's bytes. The build without options
+                                             runs five decode jobs on hard decisions only.
+``cpl_cons_take`` and               4.4      Two records are pending on a completion ring of
+``cpl_cons_take_min``                        four, so of two more jobs the first takes the last
+                                             free slot and the second waits. A CPL_CONS write
+                                             that frees one slot is swept one cycle per round,
+                                             from 3 cycles before the first job's
+                                             hard-decision write response to 3 cycles after
+                                             its record write, which bound the take. Each
+                                             round reads CPL_CONS back and receives both
+                                             records, and the second record write must start
+                                             after the CPL_CONS write takes effect. The memory
+                                             answers after a fixed 20 cycles, and the run
+                                             fails when a cycle of the window is left out
+                                             because a round moved the timing of the first.
+                                             Both runs fail on that check (section 1.8).
 ==================================  =======  ==================================================
 
 1.3 Corner cases
@@ -1018,14 +1042,13 @@ one write at a time                                each access before it present
                                                    the same direction, so a second access is never
                                                    offered. A master mode that presents the next
                                                    access early could check it.
-CPL_CONS written while records are        4.4      No run places a CPL_CONS write in the cycle in
-taken or written                                   which a record is taken on a nearly full ring. A
-                                                   directed run sweeping that write across the
-                                                   taking of the last free slot could check it.
-The later job's bytes remain where the    4.4, 11  No case or directed run was found that gives two
-output buffers of two decode or two                decode or two encode jobs overlapping output
-encode jobs overlap                                buffers. A model case with such buffers, compared
-                                                   after both jobs, could check it.
+CPL_CONS written while records are        4.4      The taking of a record is not seen at the ports.
+taken or written                                   ``cpl_cons_take`` sweeps the write across the
+                                                   window that bounds it, but it fails on its own
+                                                   coverage check, because a round can move by one
+                                                   cycle against the doorbell, and it is a known
+                                                   failure. Counting each round from its own
+                                                   hard-decision response could check it.
 ========================================  =======  ==================================================
 
 1.9 Trace of the interface specification
@@ -1116,12 +1139,13 @@ flight
 BASE or SIZE written while a read is in        4.4      ``fetch_ring_ctrl``
 flight
 Producer index rewritten with its value        4.4      ``soak_wide_*`` runs (effect on records only)
-CPL_CONS written while records are taken       4.4      None (section 1.8)
+CPL_CONS written while records are taken       4.4      None (section 1.8, ``cpl_cons_take`` known
+                                                        failure)
 IRQ_STATUS cleared while its condition holds   4.4      ``irq_count``, ``irq_timer``, ``irq_error``,
                                                         ``irq_w1c_race``
 Two decode jobs on one HARQ buffer             4.4      Manager checker, ``harq_chain``,
                                                         ``harq_wb_fail_chain``
-Overlapping output buffers of two jobs         4.4, 11  None (section 1.8)
+Overlapping output buffers of two jobs         4.4, 11  ``out_overlap``
 HARQ write-back before the output writes of    4.4      ``harq_out_order``
 its job
 Descriptor fields, reserved bits ignored       5.1,     Model cases, ``desc_noise``
