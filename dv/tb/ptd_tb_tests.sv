@@ -4371,6 +4371,7 @@ module ptd_tb_tests
   localparam int unsigned TAKE_SIZE = 1 << TAKE_LOG2;
   localparam int unsigned TAKE_MARGIN = 3;
   localparam int unsigned TAKE_WINDOW = 200;
+  localparam int unsigned TAKE_IDX_W = $clog2(TAKE_WINDOW);
 
   typedef struct packed {
     longint unsigned hard;
@@ -4402,10 +4403,10 @@ module ptd_tb_tests
   endfunction
 
   // Two records pending, so the third job of the round takes the last free
-  // slot and the fourth waits for the CPL_CONS write. With start 0 the write
+  // slot and the fourth waits for the CPL_CONS write. With delay 0 the write
   // follows the third record write, otherwise it is issued in that cycle.
   // Times are counted from the doorbell of the last two jobs.
-  task automatic take_round(input int unsigned round, input longint unsigned start,
+  task automatic take_round(input int unsigned round, input longint unsigned delay,
                             output take_round_t seen, output longint unsigned lead);
     int unsigned            base = u_drv.consumed;
     int unsigned            from;
@@ -4426,11 +4427,11 @@ module ptd_tb_tests
     for (int i = 2; i < 4; i++) void'(post_plain(0, 32'hCA_0000 + 4 * round + i));
     u_drv.doorbell(0);
     doorbell = u_axil.accept_cycle + WRITE_EFFECT;
-    if (start == 0) begin
+    if (delay == 0) begin
       wait_response(responses, effect);
       idle(20);
     end else begin
-      wait_probe(doorbell + start);
+      wait_probe(doorbell + delay);
     end
     issued = cycle;
     timed_write(R_CPL_CONS, 32'((base + 1) % TAKE_SIZE), effect);
@@ -4487,11 +4488,11 @@ module ptd_tb_tests
         note($sformatf(
              "round %0d: hard response %0d, record write %0d", round - 1, seen.hard, seen.record));
       end else if (seen.effect >= first && seen.effect <= last) begin
-        covered[seen.effect-first] = 1'b1;
+        covered[TAKE_IDX_W'(seen.effect-first)] = 1'b1;
       end
     end
     for (longint unsigned offset = first; offset <= last; offset++) begin
-      if (!covered[offset-first]) begin
+      if (!covered[TAKE_IDX_W'(offset-first)]) begin
         fail($sformatf("CPL_CONS effect %0d cycles after the doorbell not swept", offset));
       end
     end
