@@ -1275,19 +1275,19 @@ The report fails in each of the following cases:
 -----------
 
 The results below were measured by ``make ci`` in ``.ci/run`` on a clean
-clone of commit b1404df, whose top-level list held 259 runs, with the
+clone of commit 672aa69, whose top-level list held 260 runs, with the
 coverage runs of ``make test`` at the default job count on an 8-core
 machine.
 
 ==================================  ==================================  ==============
 Quantity                            Result                              Target
 ==================================  ==================================  ==============
-Line coverage                       938 of 955 points, 98.22%           at least 90%
-Branch coverage                     1,701 of 1,722 points, 98.78%       at least 90%
+Line coverage                       942 of 959 points, 98.23%           at least 90%
+Branch coverage                     1,709 of 1,730 points, 98.79%       at least 90%
 Cover points hit                    89 of 89                            all
 Excluded points                     0
-Runs with data                      367
-make test with coverage             1,647 s beside one layout
+Runs with data                      371
+make test with coverage             1,507 s
 ==================================  ==================================  ==============
 
 3. Cover points

@@ -74,20 +74,19 @@ The design and its verification are described in the documents below.
 
 The test command is `make -j4 ci`. `.ci/run` installs the missing Debian
 tools and NumPy, fails if slang, SymbiYosys, eqy or the Verible formatter is
-missing, and then runs the test command. On a clean clone of commit b1404df
-with an empty HOME, `.ci/run` passed in 2,205 s on an 8-core, 24 GB machine,
-beside the placement and global routing of the DMA read clients. This is
-above the half hour that CI aims at. `make test` with coverage took 1,647 s
-of that time, and `make mutants` closed all 45 rows in 541 s at four jobs.
-255 of the 259 top-level runs pass, and `throughput_harq`, `enc_stream_k96`,
-`soak_cpl_err_race` and `soak_cpl_err_race_min` are the known failures, each
-with the failure text that `dv/tests/known_fail.txt` gives for it. Later
-commits changed the documents, the README and the kept layout reports, and
-then fixed the completion-record race (Test Plan section 1.7). After that fix
-`soak_cpl_err_race` and `soak_cpl_err_race_min` pass and are no longer
-listed. Of the top-level list only the 55 runs whose names carry `cpl` or
-`err` were run again, on both builds as listed, and all 55 pass. `make ci`
-has not been run on the fix.
+missing, and then runs the test command. On a clean clone of commit 672aa69
+with an empty HOME, `.ci/run` passed in 2,018 s on an 8-core, 24 GB machine,
+which is above the half hour that CI aims at. `make test` with coverage took
+1,507 s of that time, and `make mutants` closed all 46 rows in 498 s at four
+jobs. 257 of the 260 top-level runs pass, and `throughput_harq`,
+`enc_stream_k96` and `harq_wb_table_read` are the known failures, each with
+the failure text that `dv/tests/known_fail.txt` gives for it. Line coverage
+was 942 of 959 (98.23 %) and branch coverage 1,709 of 1,730 (98.79 %).
+Later commits added the equivalence check from reset (outside CI), four
+top-level runs (`out_overlap`, `out_overlap_min`, `cpl_cons_take`,
+`cpl_cons_take_min`, the last two listed as known failures) and documents.
+Only those four runs, `make tb-lint` and `make format-check` were run on
+them.
 
 The targets of `make ci` are listed below.
 
@@ -139,14 +138,14 @@ section number without a document refers to the interface specification.
 | DMA write rates alone, 200-cycle memory | 0.88 (completion records) to 1.00 beats per cycle | | `make test-dma` |
 | Bit-exact match on 200 sampled frames (seed `frames-200`, K 40 to 6,144, every window count and automatic, memory 2 and 3, rates 1/5 to 0.95, HARQ, table mode, CRC and stability stop, soft output on and off) | 200 of 200 on the default build, 59 of 59 option-free frames on the build without options | every frame | `make frames` |
 | Top-level stress runs on fixed seeds (random mixed decode and encode streams with legal and illegal jobs, an SLVERR or DECERR on a transfer of every kind, ring control during descriptor reads, a full completion ring with writes in flight, reset with every queue full), both builds, the pipelined section of `dv/tests/top_tests.txt` | 29 of 29 pass, each up to about 150,000 cycles | every run | `make test-top` |
-| AXI4 port checks on every top-level run (Test Plan section 1.1), the manager against the rules of section 2.4 and the memory responses against the requests of each ID, with a memory that reorders responses across IDs, interleaves read data and stalls every channel | no checker failure in the 259 runs of both builds, 21 of them with the widest memory freedom (`axi_free_*`), apart from the known failures `soak_cpl_err_race` and `soak_cpl_err_race_min`. 255 pass, and `throughput_harq` and `enc_stream_k96` fail on their rate only | every run | `make test-top` |
+| AXI4 port checks on every top-level run (Test Plan section 1.1), the manager against the rules of section 2.4 and the memory responses against the requests of each ID, with a memory that reorders responses across IDs, interleaves read data and stalls every channel | no checker failure in the 260 runs of both builds on commit 672aa69, 21 of them with the widest memory freedom (`axi_free_*`). 257 pass, `throughput_harq` and `enc_stream_k96` fail on their rate only and `harq_wb_table_read` on the start of a table read | every run | `make test-top` |
 | Descriptor reads in flight and the order of read pairs on the port (Test Plan section 1.1): split HARQ reads on ID 2, encoder input and table reads on ID 4 | at most 4 reads in every run, 4 reached in 122 of the 259 runs. 846 split HARQ reads in 57 runs and 444 encoder table reads in 46 runs in order | at most 4 (section 4.1), the order of section 2.4 | `make test-top` |
 | Interrupt reference on the ports (`+irq_ref`): `irq` every cycle, every IRQ_STATUS and CPL_PROD read, the coalescing timer in stream runs, each completion burst a write of its own | 23 of 23 runs pass | `irq` and every read at the exact latencies of section 6 | `make test-top` (`stream_timer_*`, `irq_*_ref*`, `cpl_page_ref*`, `cpl_base_busy*`, `cpl_cons_ignored*`, `irq_coal_edges*`, `irq_mask_pending*`, `irq_w1c_race*`) |
 | Transfers of failed jobs on the port (`+check_job_xfers`, Test Plan section 1.6): bad tables, parameter and fetch errors, and DMA errors on every kind of transfer | no burst past the failing stage for 936 failed jobs in 48 runs, 40 on the default build and 8 on the build without options | none after the stage the record names (sections 7, 8.6 and 12) | `make test-top` |
 | Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
 | Descriptors CONS runs ahead of the records of its ring behind a full completion ring of 4 entries, decode and encode ring | 23 and 43 on the default build, 24 and 18 on the build without options | at most 25 and 44, 20 for the encode ring without the encoder (section 4.3) | `make test-top` (`cpl_full_cons*`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
-| Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit b1404df with 259 top-level runs | 98.22 % of lines (938 of 955 points), 98.78 % of branches (1,701 of 1,722), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
+| Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit 672aa69 with 260 top-level runs | 98.23 % of lines (942 of 959 points), 98.79 % of branches (1,709 of 1,730), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 32 invariants) on rings of 2 (32 s, 9 s alone) and on rings of 2 and 4 (52 s, 13 s alone) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
