@@ -84,21 +84,32 @@ return SLVERR, and reads of such offsets return zero. Writes to read-only
 registers or fields are ignored and return OKAY. ``awprot`` and ``arprot`` are
 ignored. Reads have no side effects.
 
+Address bits 1:0 are ignored. A write at 0x08D with strobes 0010 therefore
+writes byte 1 of COAL_TIMEOUT, and a read at 0x001 returns ID. A write whose
+strobes are all clear changes no byte but is otherwise a write of its
+register. An accepted BASE or SIZE write of that kind still sets the ring's
+indexes to zero, a CPL_CONS write still restarts the age counter (section 6),
+and a W1C write clears nothing.
+
 2.4 AXI4 manager
 ----------------
 
 The manager issues INCR bursts of 32-byte beats (``size`` 5) with at most 32
 beats, and no burst crosses a 4 KiB boundary. At most 8 read and 8 write
-bursts are outstanding. ``cache`` is 0011 and ``prot`` is 000. Buffers can
-start at any byte address and have any byte length, so the first and last
-beats of a write can carry partial strobes. Bytes outside a buffer are never
-written. Reads can fetch whole beats that extend past a buffer. A buffer is
-split into bursts only where the 32-beat limit or a 4 KiB boundary requires
-it.
+bursts are outstanding, each from its address handshake until its last R beat
+or its B handshake. ``cache`` is 0011 and ``prot`` is 000. Buffers can start
+at any byte address and have any byte length, so the first and last beats of
+a write can carry partial strobes. Bytes outside a buffer are never written.
+Reads can fetch whole beats that extend past a buffer. A buffer is split into
+bursts only where the 32-beat limit or a 4 KiB boundary requires it.
 
 Several transfers of one ID can be outstanding at once. Bursts of one ID are
 issued in the order of the transfers they belong to, and the bursts of one
-transfer in address order.
+transfer in address order. W bursts are issued in the order of their AW
+addresses and can lead them, because WVALID does not wait for AWREADY. At
+most N_WLEAD W bursts lead their AW at any time. A W burst leads its AW from
+the first cycle in which WVALID is asserted for its first beat until its AW
+handshake.
 
 The HARQ read of a combining job is two transfers, because combining walks
 the circular buffer from K0 (section 8.3). The first reads the Ncb - P bytes
@@ -222,10 +233,9 @@ CAPABILITY      2       TABLE: table-mode interleaving present
 CAPABILITY      3       SOFT_OUT: soft-output export present
 CAPABILITY      11:8    ENGINES: number of SISO engines (8)
 CAPABILITY      23:16   ADDR_W: address width (48)
-STATUS          0       BUSY: from the start of a descriptor fetch until
-                        CPL_PROD passes the last record. Clear while no
-                        descriptor is in that span and no enabled ring
-                        holds one to read.
+STATUS          0       BUSY: a descriptor lies between the start of its
+                        read and the passing of its record by CPL_PROD
+                        (timing in section 6)
 x_BASE_LO       31:0    Base address bits 31:0. Bits 6:0 of a descriptor ring
                         base and bits 4:0 of the completion ring base read as
                         zero.
@@ -236,7 +246,7 @@ DEC/ENC_CTRL    0       ENABLE: fetch descriptors from this ring
 DEC/ENC_CTRL    8       BAD_DB (W1C): a producer index of the ring size or
                         more was written
 DEC/ENC_CTRL    16      ACTIVE (RO): a descriptor read of this ring is in
-                        flight
+                        flight (timing in section 6)
 x_PROD, x_CONS  15:0    Ring index, 0 to size - 1
 IRQ_STATUS      0       COUNT (W1C)
 IRQ_STATUS      1       TIMER (W1C)
@@ -276,11 +286,11 @@ write completes normally. Descriptors received before an accepted BASE or
 SIZE write complete with their old ring index.
 
 ACTIVE is set for each of those reads from the cycle in which the write takes
-effect until the read's last beat has been received. A read of CTRL whose AR
-handshake is in or after that cycle therefore returns ACTIVE set while any of
-them is outstanding. Once such a read returns ACTIVE clear, no descriptor of
-the ring is read until ENABLE is set again, and CONS moves only with an
-accepted BASE or SIZE write. To move or resize a ring, software clears
+effect until it clears after the read's last R beat (section 6). A read of
+CTRL whose AR handshake is in or after that cycle therefore returns ACTIVE set
+while any of them is outstanding. Once such a read returns ACTIVE clear, no
+descriptor of the ring is read until ENABLE is set again, and CONS moves only
+with an accepted BASE or SIZE write. To move or resize a ring, software clears
 ENABLE, waits until ACTIVE is clear and then reads CONS. The descriptors below
 CONS will complete, and none at or above it has been consumed.
 
@@ -310,10 +320,11 @@ requested and not yet received, together with those received and not yet in
 checking, never exceed 16. When both rings can be read, reads alternate
 between them, so a busy encoder never stalls decoding.
 
-CONS advances by one when all 128 bytes of a descriptor have been received,
-in ring order. A slot below CONS may be reused by software. A slot from CONS
-to PROD - 1 must not be changed, because the block can read it again
-(section 4.2).
+CONS advances by one when all 128 bytes of a descriptor have been received, in
+ring order. A CONS read returns the advanced index when its AR handshake is 7
+or more cycles after the R beat that completes the descriptor. A slot below
+CONS may be reused by software. A slot from CONS to PROD - 1 must not be
+changed, because the block can read it again (section 4.2).
 
 4.2 Failed descriptor reads
 ---------------------------
@@ -419,6 +430,9 @@ soft-output writes of the same job               decodes. Its output writes star
                                                  the last write response of its write-back,
                                                  so a buffer shared by the two ends with the
                                                  output bytes.
+HARQ write-back of a decode job and the          The order is free and the bytes are
+hard-decision or soft-output writes of an        undefined.
+earlier decode job on the same bytes
 A buffer read by one job and written by          The order is free and the data read is
 another, or any buffer shared by a decode        undefined.
 and an encode job
@@ -514,6 +528,7 @@ Code  Name         Meaning and DETAIL
 2     UNSUPPORTED  The job needs a build option that is left out. DETAIL is the
                    field code.
 3     BAD_TABLE    The interleaver table is not a permutation of 0 to K - 1.
+                   DETAIL is zero.
 4     DMA_ERR      A transfer of the job returned SLVERR or DECERR. DETAIL bits
                    3:0 give the transfer and bits 5:4 the response.
 5     FETCH_ERR    The descriptor could not be read. DETAIL as for DMA_ERR.
@@ -586,25 +601,29 @@ after CPL_PROD passes its record, so it interrupts at once.
 
 A completion-record write that returns SLVERR or DECERR sets CPL_ERR.VALID,
 CPL_ERR.RESP and CPL_ERR_INDEX to the first record of that write and
-interrupts at once. CPL_PROD stays at that record and no further record write
-starts. Responses to writes issued before the retry never change CPL_ERR or
-CPL_PROD. Records from CPL_ERR_INDEX on can reach memory with the current
-phase while CPL_ERR.VALID is set, so software scans no further than CPL_PROD.
-When software has written 1 to CPL_ERR.VALID and the last of those responses
-has returned, the block writes the failed record and every later record
-again, in order and unchanged.
+interrupts at once. CPL_PROD stays at that record, and no record write is
+requested after the cycle in which the failed response is accepted. Responses
+to writes issued before the retry never change CPL_ERR or CPL_PROD. Records
+from CPL_ERR_INDEX on can reach memory with the current phase while
+CPL_ERR.VALID is set, so software scans no further than CPL_PROD. When
+software has written 1 to CPL_ERR.VALID and the last of those responses has
+returned, the block writes the failed record and every later record again, in
+order and unchanged.
 
-The latencies of the completion and interrupt path are given in the table
-below. Each is counted in clock cycles from its reference cycle to the first
-cycle in which the result can be read or seen on ``irq``. The write response
-of a completion-record write is the handshake on the B channel for its one
-burst (section 4.3). A register write takes effect 2 cycles after the later
-of its AW and W handshakes, which is the first cycle of its BVALID, and a
-register read returns the value held in the cycle of its AR handshake.
+The latencies of the activity bits and of the completion and interrupt path
+are given in the table below. Each is counted in clock cycles from its
+reference cycle to the first cycle in which the result can be read or seen on
+``irq``. The write response of a completion-record write is the handshake on
+the B channel for its one burst (section 4.3). A register write takes effect 2
+cycles after the later of its AW and W handshakes, which is the first cycle of
+its BVALID, and a register read returns the value held in the cycle of its AR
+handshake.
 
 ============================================  ==================================  ======
 Result                                        Reference                           Cycles
 ============================================  ==================================  ======
+STATUS.BUSY and CTRL.ACTIVE set               PROD or ENABLE write takes effect   1
+CTRL.ACTIVE clear                             Last R beat of the descriptor read  7
 CPL_PROD passes the first record of a write   OKAY write response                 4
 CPL_PROD passes each further record           Previous record passed              1
 STATUS.BUSY clear                             CPL_PROD passes the last record     0
@@ -617,19 +636,28 @@ Age counter at zero                           CPL_CONS write takes effect       
 ``irq`` follows IRQ_STATUS and IRQ_MASK       Change of either                    1
 ============================================  ==================================  ======
 
+The row for STATUS.BUSY and CTRL.ACTIVE set holds for a PROD or ENABLE write
+that gives an enabled ring a descriptor to read while BUSY is clear, and
+ACTIVE is the bit of that ring. A descriptor read that starts while BUSY is
+already set sets ACTIVE of its ring no later than the first cycle of its
+ARVALID.
+
 A W1C write of COUNT, TIMER or ERROR leaves the bit set when its condition
 held in the cycle before the write takes effect. The conditions are evaluated
 on CPL_PROD, CPL_CONS and the age counter of the same cycle. An error record
 that is the first of its write therefore raises ``irq`` 6 cycles after the
 write response, a failed write raises it after 5, and the TIMER cause raises
-it COAL_TIMEOUT + 6 cycles after the response that makes P nonzero.
+it COAL_TIMEOUT + 6 cycles after the response that makes P nonzero. A CPL_CONS
+write (section 3.3) is checked against CPL_PROD of the cycle before it takes
+effect.
 
-The block takes completion write responses at most every second cycle. Each
-response is counted from its handshake or from 2 cycles after the cycle from
-which the previous response was counted, whichever is later. The first record
-of a write also waits until the records before it have passed, so it passes
-in the later of the cycle given by the table and the cycle after the previous
-record.
+The block takes completion write responses at most every second cycle. This
+spacing counts every B handshake on ID 3, the responses ignored after a failed
+record write included. Each response is counted from its handshake or from 2
+cycles after the cycle from which the previous response was counted, whichever
+is later. The first record of a write also waits until the records before it
+have passed, so it passes in the later of the cycle given by the table and the
+cycle after the previous record.
 
 7. Parameter checks
 ===================
@@ -762,7 +790,8 @@ pi(j) = (F1 j + F2 j^2) mod K.
 A table-mode decode job reads its table before any other transfer. Its input
 LLR and HARQ reads start only after the table read has succeeded and the
 table has passed the checks above, so a job with a bad table ends with
-BAD_TABLE and makes no other transfer.
+BAD_TABLE and makes no other transfer. An encode job with a bad table
+completes with BAD_TABLE and writes no output.
 
 8.7 Outputs
 -----------
