@@ -1881,10 +1881,14 @@ K = 6,144, rate 1/3, eight windows and six iterations with early stop off. A
 run fails below 1.11 decoded bits per cycle (``+perf_min_rate``).
 
 The window closes at the write response that carries the last completion
-record. It opens at the first doorbell, or with ``+perf_from_record=N`` at the
+record. It opens at the first doorbell write, counted from the later of its
+AW and W handshakes as in section 1.2, or with ``+perf_from_record=N`` at the
 write response that carries record N, counted from 1. The bits counted are
-those of the jobs whose records are written inside the window. The runs are
-listed below, and their results are in the README (Measured results).
+those of the jobs whose records are written inside the window. The latency
+run ``latency_k40`` is timed in the same way on one job of K = 40 with eight
+iterations behind a memory that answers after 100 cycles, and it fails above
+2,000 cycles (``+perf_max_cycles``). The runs are listed below, and their
+results are in the README (Measured results).
 
 =====================  ====  ================  ===========================
 Run                    Jobs  HARQ              Window
@@ -1893,6 +1897,7 @@ Run                    Jobs  HARQ              Window
 ``throughput_harq``    4     combine, each     first doorbell to record 4
 ``stream_plain``       8     none              record 2 to record 8
 ``stream_harq``        8     combine, each     record 2 to record 8
+``latency_k40``        1     none              doorbell to record 1
 =====================  ====  ================  ===========================
 
 The encode stream runs (``enc_stream_*``) measure output bits per cycle in

@@ -123,7 +123,7 @@ section number without a document refers to the interface specification.
 | Decode throughput as above, every job combining with its HARQ buffer | 1.107 bits per cycle (22,196 cycles) | >= 1.11 | `make test-top` (`throughput_harq`, known failure) |
 | Decode stream in steady state, 8 jobs as above, from the write response of record 2 to that of record 8 (6 jobs) | 1.230 bits per cycle (29,976 cycles) | >= 1.11 | `make test-top` (`stream_plain`) |
 | Decode stream in steady state as above, every job combining with its HARQ buffer | 1.230 bits per cycle (29,971 cycles) | >= 1.11 | `make test-top` (`stream_harq`) |
-| Latency, K = 40, 8 iterations, 100-cycle memory, doorbell to record | 938 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
+| Latency, K = 40, 8 iterations, 100-cycle memory, from the doorbell write to the write response that carries the record | 938 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
 | Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.092 bits per cycle (27,799 cycles) | none | `make test-top` (`stream_k40`) |
 | Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
 | Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 63.55, 48.35 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
@@ -292,13 +292,6 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   record burst as soon as none is in flight, which takes about one of the
   eight write bursts during such a stream, so batching records while an
   encode stream runs is the next step.
-* A completion-record burst whose AWVALID rises in the very cycle of a
-  failed record-write response is still issued, and its response is
-  ignored. Holding it back would need a path from the B inputs to AWVALID.
-  From the next cycle the DMA write path stops the completion client
-  (Test Plan section 1.7). The DMA unit runs of the stop phase use a
-  second build, and the first build, which runs every other phase, has no
-  stopping client.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
