@@ -84,22 +84,25 @@ def seed_of(text):
 # =============================================================================
 
 class Allocator:
-    """Random buffer placement, one 1 MiB slot per buffer below 2^40."""
+    """Random buffer placement, one slot per buffer below 2^40."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, slot_bits=SLOT_BITS):
         self.rng = rng
+        self.slot_bits = slot_bits
         self.slots = {0}
 
     def take(self, size, align=1):
         while True:
-            slot = int(self.rng.integers(1, ADDR_LIMIT >> SLOT_BITS))
+            slot = int(self.rng.integers(1, ADDR_LIMIT >> self.slot_bits))
             if slot not in self.slots:
                 self.slots.add(slot)
                 break
-        room = (1 << SLOT_BITS) - size - 4 * GUARD_BYTES
+        room = (1 << self.slot_bits) - size - 4 * GUARD_BYTES
+        if room <= 0:
+            raise ValueError(f"a buffer of {size} bytes does not fit a 2^{self.slot_bits} region")
         offset = GUARD_BYTES + int(self.rng.integers(0, room))
         offset -= offset % align
-        return (slot << SLOT_BITS) + offset
+        return (slot << self.slot_bits) + offset
 
 
 # =============================================================================
@@ -112,7 +115,7 @@ class Case:
         self.name = self.defn["name"]
         self.seed = seed_of(self.defn.get("seed", self.name))
         self.rng = np.random.default_rng(self.seed)
-        self.alloc = Allocator(self.rng)
+        self.alloc = Allocator(self.rng, self.defn.get("region_log2", SLOT_BITS))
         self.build = {**job.FULL_BUILD, **{k: bool(v) for k, v in self.defn["build"].items()}}
         self.mem = job.Memory()
         self.undefined = job.Memory()
@@ -1481,6 +1484,7 @@ def main():
     parser.add_argument("--build", choices=("default", "minimal"), default="default")
     parser.add_argument("--wide", action="store_true",
                         help="with --soak, also draw register events and wider settings")
+    parser.add_argument("--seed", help="seed string in place of the one of the definition")
     args = parser.parse_args()
     if args.soak:
         definition, abandoned = soak_definition(args.definition, args.build, args.wide)
@@ -1509,6 +1513,8 @@ def main():
     with open(args.definition) as src:
         definition = json.load(src)
     definition.setdefault("name", os.path.splitext(os.path.basename(args.definition))[0])
+    if args.seed:
+        definition["seed"] = args.seed
     generate(definition, args.outdir)
 
 

@@ -773,6 +773,26 @@ def test_wide_soak_streams():
         assert ("move", ring) in seen, ring
 
 
+def test_region_placement():
+    import tempfile
+
+    import gen_case
+
+    definition = dict(name="selftest_regions", region_log2=16, defaults=dict(ring="enc", k=504, e=531),
+                      jobs=[{} for _ in range(16)])
+    with tempfile.TemporaryDirectory() as outdir:
+        _, jobs = gen_case.generate(definition, outdir)
+    regions = set()
+    for info in jobs:
+        fields = info["fields"]
+        for addr, length in ((fields["in_addr"], 63), (fields["out_addr"], 67)):
+            region = addr >> 16
+            assert (addr + length + gen_case.GUARD_BYTES - 1) >> 16 == region
+            assert addr - gen_case.GUARD_BYTES >= region << 16
+            assert region not in regions
+            regions.add(region)
+
+
 def main():
     tests = [(name, fn) for name, fn in globals().items() if name.startswith("test_") and callable(fn)]
     for name, fn in tests:
