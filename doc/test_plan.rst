@@ -355,6 +355,17 @@ Runs                                Section  Rule and check
                                              fails when a cycle of the window is left out
                                              because a round moved the timing of the first.
                                              Both runs fail on that check (section 1.8).
+``enc_stale_qpp_31`` and            8.6      A QPP job (K = 40, F1 = 17, F2 = 30) is followed
+``enc_stale_qpp_63``                11       by 31 or 63 encode jobs that fail a field check or
+                                             run in table mode, then by a QPP job with F2 = 10.
+                                             Every output and record matches the model. The
+                                             build without options has no encoder.
+``enc_place_k128``,                 11       Encode streams of 64 QPP jobs at K = 128, 96, 104
+``enc_place_k96``,                           and 504 (E = 480, 480, 520 and 531) with every
+``enc_place_k104`` and                       buffer in a 64 KiB region of its own, timed as
+``enc_place_k504``                           the ``enc_stream_*`` runs against 16 bits per
+                                             cycle. ``make enc-sweep`` runs 24 placement seeds
+                                             of each and fails below 16.
 ==================================  =======  ==================================================
 
 1.3 Corner cases
