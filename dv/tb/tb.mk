@@ -31,7 +31,7 @@ TB_C_minimal := $(CHECK_MIN_F)
 
 TB_DEPS := $(TB_SOURCES) $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f syn/models/*.v)
 
-.PHONY: tb-build tb-lint test-top soak
+.PHONY: tb-build tb-lint test-top soak enc-sweep
 
 tb-build: $(BUILD)/tb_$(BUILD_CFG)/Vptd_tb_top
 
@@ -62,3 +62,9 @@ SOAK_BUILD ?= default
 
 soak: $(BUILD)/tb_$(SOAK_BUILD)/Vptd_tb_top
 	PYTHON=$(PYTHON) $(TB_DIR)/run_soak.sh $(SOAK_SEEDS) $(SOAK_FIRST) $(BUILD) $(SOAK_BUILD)
+
+# Encode stream rate over placement seeds, outside make test
+ENC_SWEEP_SEEDS ?= 24
+
+enc-sweep: $(BUILD)/tb_default/Vptd_tb_top
+	PYTHON=$(PYTHON) TOP_JOBS=$(JOBS) $(TB_DIR)/run_enc_sweep.sh $(ENC_SWEEP_SEEDS) $(BUILD)
