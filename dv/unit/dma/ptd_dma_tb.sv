@@ -406,6 +406,22 @@ module ptd_dma_tb
     end
   endtask
 
+  // A memory that takes AW only after the first W beat of its burst. Every
+  // client writes, and some W beats must lead their AW.
+  task automatic run_aw_after_w();
+    int unsigned early_before;
+    set_timing(1, 40, 100, 1'b1);
+    aw_after_w   = 1'b1;
+    early_before = w_early_beats;
+    clear_peaks();
+    push_random(20, 10);
+    wait_idle("aw-after-w");
+    check_peaks("aw-after-w");
+    aw_after_w = 1'b0;
+    $display("aw-after-w: %0d W beats ahead of their AW", w_early_beats - early_before);
+    if (w_early_beats == early_before) fail("aw-after-w: no W beat came ahead of its AW");
+  endtask
+
   task automatic run_bulk();
     set_timing(5, 80, 85, 1'b1);
     push_job(1'b0, RD_INPUT, fresh(1'b0, RD_INPUT, BULK_BYTES), BULK_BYTES, 100);
@@ -711,18 +727,25 @@ module ptd_dma_tb
   end
 
   // One failed record write followed by records handed over at a swept
-  // distance, then the rewrite of every record from the failed one on
+  // distance, then the rewrite of every record from the failed one on. The
+  // last sweep runs on a memory that takes AW only after W.
+  localparam int unsigned STOP_TRIALS = 144;
+
   task automatic run_stop();
-    for (int trial = 0; trial < 96; trial++) begin
+    int unsigned early_before;
+    early_before = w_early_beats;
+    for (int trial = 0; trial < STOP_TRIALS; trial++) begin
       u64          base;
       int unsigned count;
       u64          addrs [$];
       int unsigned lens  [$];
       xfer_t       job;
       if (trial < 48) set_timing(8, 8, 100, 1'b0);
-      else set_timing(2, 30, 60, 1'b1);
+      else if (trial < 96) set_timing(2, 30, 60, 1'b1);
+      else set_timing(2, 30, 100, 1'b1);
+      aw_after_w = (trial >= 96);
       count = pick(3, 6);
-      base  = (fresh(1'b1, WR_CPL, 8192) + 4095) & ~u64'(4095);
+      base = (fresh(1'b1, WR_CPL, 8192) + 4095) & ~u64'(4095);
       addrs.delete();
       lens.delete();
       for (int n = 0; n < count; n++) begin
@@ -742,6 +765,7 @@ module ptd_dma_tb
       for (int n = 0; n < count; n++) push_job(1'b1, WR_CPL, addrs[n], lens[n], 100);
       wait_idle($sformatf("rewrite %0d", trial));
     end
+    aw_after_w = 1'b0;
     $display("stop: %0d failed responses, %0d unwritten, %0d dropped from AW, %0d kept on AW",
              stop_fails, unwritten.size(), stop_drops, stop_kept);
     for (int offset = -STOP_NEAR; offset <= STOP_NEAR; offset++) begin
@@ -751,9 +775,11 @@ module ptd_dma_tb
         fail($sformatf("stop: no hand-over %0d cycles from a failed response", offset));
       end
     end
-    if (stop_fails != 96 || unwritten.size() == 0 || stop_drops == 0) begin
+    if (stop_fails != STOP_TRIALS || unwritten.size() == 0 || stop_drops == 0) begin
       fail("stop: a failed response, an unwritten transfer or a drop was never reached");
     end
+    $display("stop: %0d W beats ahead of their AW", w_early_beats - early_before);
+    if (w_early_beats == early_before) fail("stop: no W beat came ahead of its AW");
   endtask
 
   // ===========================================================================
@@ -768,6 +794,7 @@ module ptd_dma_tb
 
     cycle = 0;
     fails = 0;
+    w_early_beats = 0;
     rd_queued_fails = 0;
     wr_row_skips = 0;
     hold_in_reset = 1'b0;
@@ -791,6 +818,7 @@ module ptd_dma_tb
       run_reset(1'b0);
       run_reset(1'b1);
       run_rates();
+      run_aw_after_w();
     end
 
     $display(

@@ -45,11 +45,21 @@ module ptd_dma_tb_mem
     int unsigned id;
   } burst_t;
 
-  burst_t reads    [AXI_IDS] [$];
-  burst_t writes   [      $];
-  burst_t responses[AXI_IDS] [$];
-  int     read_id;
-  int     resp_id;
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } w_beat_t;
+
+  burst_t      reads      [AXI_IDS] [$];
+  burst_t      writes     [      $];
+  burst_t      responses  [AXI_IDS] [$];
+  w_beat_t     w_beats    [      $];
+  int          read_id;
+  int          resp_id;
+  int unsigned aw_taken;
+  int unsigned w_started;
+  bit          w_in_burst;
 
   function automatic u64 due_after_latency();
     return cycle + u64'(pick(latency_min, latency_max));
@@ -140,11 +150,46 @@ module ptd_dma_tb_mem
   // ===========================================================================
   // Write channels
   // ===========================================================================
+  // W beats queue up and are matched to AW bursts in order, so W can come
+  // first. An erroring burst leaves memory untouched.
+  function automatic void write_beat(w_beat_t beat);
+    burst_t burst;
+    u64     beat_addr;
+    burst     = writes[0];
+    beat_addr = burst.addr + u64'(burst.beat * BEAT_BYTES);
+    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+      if (beat.strb[lane]) begin
+        u64 addr;
+        addr = beat_addr + u64'(lane);
+        if (burst.id >= WR_CLIENTS || !in_ranges(open_writes[burst.id], addr)) begin
+          fail($sformatf("write ID %0d strobes byte %h outside its transfer", burst.id, addr));
+        end else if (burst.resp == RESP_OKAY) begin
+          mem[addr] = beat.data[lane*8+:8];
+        end
+      end
+    end
+    burst.beat++;
+    if (beat.last != (burst.beat == burst.beats)) begin
+      fail($sformatf("WLAST %0d on beat %0d of %0d", beat.last, burst.beat, burst.beats));
+    end
+    if (beat.last) begin
+      burst.due = due_after_latency();
+      responses[burst.id].push_back(burst);
+      void'(writes.pop_front());
+    end else begin
+      writes[0] = burst;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       writes.delete();
+      w_beats.delete();
       foreach (responses[id]) responses[id].delete();
-      resp_id = -1;
+      resp_id    = -1;
+      aw_taken   = 0;
+      w_started  = 0;
+      w_in_burst = 1'b0;
       m_axi_awready <= 1'b0;
       m_axi_wready  <= 1'b0;
       m_axi_bvalid  <= 1'b0;
@@ -158,43 +203,30 @@ module ptd_dma_tb_mem
         burst.resp  = window_resp(burst.addr, burst.addr + u64'(burst.beats * BEAT_BYTES));
         burst.id    = int'(m_axi_awid);
         writes.push_back(burst);
+        aw_taken++;
         if (burst.id < WR_CLIENTS && in_ranges(closed_writes[burst.id], burst.addr)) begin
           fail($sformatf("write ID %0d burst at %h after its transfer failed", burst.id, burst.addr
                ));
         end
       end
-      m_axi_awready <= chance(aw_ready_pct);
+      if (!aw_after_w) m_axi_awready <= chance(aw_ready_pct);
 
-      // An erroring burst leaves memory untouched
       if (m_axi_wvalid && m_axi_wready) begin
-        burst_t burst;
-        u64     beat_addr;
-        burst     = writes[0];
-        beat_addr = burst.addr + u64'(burst.beat * BEAT_BYTES);
-        for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-          if (m_axi_wstrb[lane]) begin
-            u64 addr;
-            addr = beat_addr + u64'(lane);
-            if (burst.id >= WR_CLIENTS || !in_ranges(open_writes[burst.id], addr)) begin
-              fail($sformatf("write ID %0d strobes byte %h outside its transfer", burst.id, addr));
-            end else if (burst.resp == RESP_OKAY) begin
-              mem[addr] = m_axi_wdata[lane*8+:8];
-            end
-          end
-        end
-        burst.beat++;
-        if (m_axi_wlast != (burst.beat == burst.beats)) begin
-          fail($sformatf("WLAST %0d on beat %0d of %0d", m_axi_wlast, burst.beat, burst.beats));
-        end
-        if (m_axi_wlast) begin
-          burst.due = due_after_latency();
-          responses[burst.id].push_back(burst);
-          void'(writes.pop_front());
-        end else begin
-          writes[0] = burst;
-        end
+        if (!w_in_burst) w_started++;
+        w_in_burst = !m_axi_wlast;
+        if (aw_taken < w_started) w_early_beats++;
+        w_beats.push_back('{data: m_axi_wdata, strb: m_axi_wstrb, last: m_axi_wlast});
       end
-      m_axi_wready <= chance(w_ready_pct) && (writes.size() != 0);
+      while (writes.size() != 0 && w_beats.size() != 0) begin
+        write_beat(w_beats.pop_front());
+      end
+
+      if (aw_after_w) begin
+        m_axi_awready <= (aw_taken < w_started);
+        m_axi_wready  <= 1'b1;
+      end else begin
+        m_axi_wready <= chance(w_ready_pct) && (writes.size() != 0);
+      end
 
       if (m_axi_bvalid && m_axi_bready) begin
         void'(responses[resp_id].pop_front());

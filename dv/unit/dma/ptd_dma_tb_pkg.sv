@@ -127,6 +127,10 @@ package ptd_dma_tb_pkg;
   int unsigned b_valid_pct = 100;
   bit reorder = 1'b1;
 
+  // AWREADY waits for the first WVALID of its burst, and WREADY stays high
+  bit aw_after_w = 1'b0;
+  int unsigned w_early_beats;
+
   function automatic void set_timing(int unsigned low, int unsigned high, int unsigned ready_pct,
                                      bit shuffle);
     latency_min  = low;
