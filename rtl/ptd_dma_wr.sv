@@ -53,6 +53,8 @@ module ptd_dma_wr
   localparam int unsigned W_SLOT_W = $clog2(W_DEPTH + 1);
   localparam int unsigned CLIENT_W = $clog2(WR_CLIENTS);
   localparam int unsigned BEAT_IDX_W = $clog2(AXI_MAX_BEATS);
+  localparam int unsigned ORDER_PTR_W = (MAX_BURSTS > 1) ? $clog2(MAX_BURSTS) : 1;
+  localparam logic [ORDER_PTR_W-1:0] ORDER_LAST = ORDER_PTR_W'(MAX_BURSTS - 1);
 
   // Each burst carries the alignment of its transfer
   typedef struct packed {
@@ -64,16 +66,15 @@ module ptd_dma_wr
   } geometry_t;
 
   typedef struct packed {
-    logic [CLIENT_W-1:0]  client;
-    addr_t                addr;
-    logic [AXI_LEN_W-1:0] len;
-    geometry_t            geometry;
+    logic [CLIENT_W-1:0]    client;
+    addr_t                  addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [ORDER_PTR_W-1:0] order_slot;
   } aw_entry_t;
 
   typedef struct packed {
     logic [CLIENT_W-1:0]   client;
     logic [BEAT_IDX_W-1:0] end_beat;
-    logic                  keep;
     geometry_t             geometry;
   } order_entry_t;
 
@@ -153,16 +154,18 @@ module ptd_dma_wr
   // ===========================================================================
   // Burst arbitration and AW queue
   // ===========================================================================
-  logic      [    OPEN_W-1:0] open_q;
-  logic      [AW_COUNT_W-1:0] aw_count;
-  logic                       aw_empty;
-  logic                       aw_pop;
-  logic                       burst_done;
-  logic                       aw_shown_q;
-  logic                       drop;
-  logic      [    OPEN_W-1:0] unwritten_count;
-  aw_entry_t                  aw_push_data;
-  aw_entry_t                  aw_head;
+  logic         [     OPEN_W-1:0] open_q;
+  logic         [ AW_COUNT_W-1:0] aw_count;
+  logic                           aw_empty;
+  logic                           aw_pop;
+  logic                           burst_done;
+  logic                           aw_shown_q;
+  logic                           drop;
+  logic         [     OPEN_W-1:0] unwritten_count;
+  aw_entry_t                      aw_push_data;
+  aw_entry_t                      aw_head;
+  order_entry_t                   order_push_data;
+  logic         [ORDER_PTR_W-1:0] order_wr_q;
 
   ptd_dma_arb #(
       .CLIENTS(WR_CLIENTS)
@@ -174,14 +177,21 @@ module ptd_dma_wr
       .grant  (grant)
   );
 
+  // A grant pushes the burst into the AW queue and the W order together
   always_comb begin
-    aw_push_data = '0;
+    aw_push_data    = '0;
+    order_push_data = '0;
     for (int c = 0; c < WR_CLIENTS; c++) begin
       if (grant[c]) begin
         aw_push_data = '{
             client: CLIENT_W'(c),
             addr: issue_addr[c],
             len: issue_len[c],
+            order_slot: order_wr_q
+        };
+        order_push_data = '{
+            client: CLIENT_W'(c),
+            end_beat: BEAT_IDX_W'(issue_len[c]),
             geometry: '{
                 shift: issue_shift[c],
                 end_lane: issue_end_lane[c],
@@ -245,24 +255,23 @@ module ptd_dma_wr
   // ===========================================================================
   // W order
   // ===========================================================================
-  // W data follows the AW handshake in address order, one burst at a time.
-  // A dropped burst still reads its rows from the client buffer, which keeps
-  // the buffer in order, but its beats never reach the W queue.
+  // W bursts follow the grants in AW order and never wait for AWREADY. A
+  // burst of a stopping client is released to W only once it is shown on AW
+  // or dropped, because a stop must not drop a burst whose W beats have
+  // left. A dropped burst still reads its rows from the client buffer, which
+  // keeps the buffer in order, but its beats never reach the W queue.
   logic                                    order_empty;
   logic                                    order_pop;
   // Occupancy is bounded by the open-burst limit and checked on the FIFO
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [$clog2(MAX_BURSTS+1)-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  order_entry_t                            order_push_data;
   order_entry_t                            order_head;
-
-  assign order_push_data = '{
-          client: aw_head.client,
-          end_beat: BEAT_IDX_W'(aw_head.len),
-          keep: !drop,
-          geometry: aw_head.geometry
-      };
+  logic         [         ORDER_PTR_W-1:0] order_rd_q;
+  logic         [          MAX_BURSTS-1:0] release_q;
+  logic         [          MAX_BURSTS-1:0] keep_q;
+  logic                                    order_release;
+  logic                                    order_keep;
 
   ptd_dma_fifo #(
       .WIDTH($bits(order_entry_t)),
@@ -270,13 +279,49 @@ module ptd_dma_wr
   ) u_order (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (aw_pop),
+      .push     (grant != '0),
       .push_data(order_push_data),
       .pop      (order_pop),
       .head     (order_head),
       .empty    (order_empty),
       .count    (order_count)
   );
+
+  // Slot pointers of the order FIFO
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+    end else begin
+      if (grant != '0) begin
+        order_wr_q <= (order_wr_q == ORDER_LAST) ? '0 : order_wr_q + 1'b1;
+      end
+      if (order_pop) begin
+        order_rd_q <= (order_rd_q == ORDER_LAST) ? '0 : order_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // Release and keep flags per slot. The open-burst limit equals the order
+  // depth, so a slot is not granted again while its burst waits on AW.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= '0;
+      keep_q    <= '0;
+    end else begin
+      if (grant != '0) begin
+        release_q[order_wr_q] <= !STOP[order_push_data.client];
+        keep_q[order_wr_q]    <= 1'b1;
+      end
+      if (!aw_empty && STOP[aw_head.client] && (m_axi_awvalid || drop)) begin
+        release_q[aw_head.order_slot] <= 1'b1;
+        keep_q[aw_head.order_slot]    <= !drop;
+      end
+    end
+  end
+
+  assign order_release = release_q[order_rd_q];
+  assign order_keep    = keep_q[order_rd_q];
 
   // ===========================================================================
   // W beat issue
@@ -325,7 +370,7 @@ module ptd_dma_wr
   // Beats in the pipeline hold a W queue slot, so the RAM reads never stall
   assign w_pending = (W_SLOT_W + 1)'(w_count) + (W_SLOT_W + 1)'(fetch_valid_q)
                    + (W_SLOT_W + 1)'(rotate_valid_q) + (W_SLOT_W + 1)'(merge_valid_q);
-  assign send = !order_empty && (w_pending < (W_SLOT_W + 1)'(W_DEPTH));
+  assign send = !order_empty && order_release && (w_pending < (W_SLOT_W + 1)'(W_DEPTH));
   assign send_end = (beat_q == order_head.end_beat);
   assign send_first = order_head.geometry.first && (beat_q == '0);
   assign send_last = order_head.geometry.last && send_end;
@@ -356,7 +401,7 @@ module ptd_dma_wr
 
   always_ff @(posedge clk) begin
     fetch_client_q   <= order_head.client;
-    fetch_keep_q     <= order_head.keep;
+    fetch_keep_q     <= order_keep;
     fetch_read_q     <= send_read;
     fetch_first_q    <= send_first;
     fetch_last_q     <= send_last;
@@ -496,7 +541,7 @@ module ptd_dma_wr
 
       assign stop_q[c] = stop_c_q;
       assign drop_c = drop && aw_head.client == CLIENT_W'(c);
-      assign drain_c = order_pop && !order_head.keep && order_head.client == CLIENT_W'(c);
+      assign drain_c = order_pop && !order_keep && order_head.client == CLIENT_W'(c);
 
       // A dropped burst closes once its rows are read and every shown burst
       // of the client has its response, so bursts close in issue order.

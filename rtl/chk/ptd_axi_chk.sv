@@ -9,7 +9,8 @@ module ptd_axi_chk #(
     parameter int unsigned LEN_W      = 8,
     parameter int unsigned MAX_BEATS  = 32,
     parameter int unsigned MAX_READS  = 8,
-    parameter int unsigned MAX_WRITES = 8
+    parameter int unsigned MAX_WRITES = 8,
+    parameter int unsigned MAX_AHEAD  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,7 +57,8 @@ module ptd_axi_chk #(
   localparam logic [3:0] CACHE = 4'b0011;
   localparam int unsigned READS_W = $clog2(MAX_READS + 2);
   localparam int unsigned WRITES_W = $clog2(MAX_WRITES + 2);
-  localparam int unsigned SLOT_W = $clog2(MAX_WRITES);
+  localparam int unsigned BURST_IDX_W = $clog2(MAX_WRITES + MAX_AHEAD + 1);
+  localparam int unsigned BURSTS_W = BURST_IDX_W + 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -148,17 +150,14 @@ module ptd_axi_chk #(
   // ===========================================================================
   logic [ READS_W-1:0] reads_open_q;
   logic [WRITES_W-1:0] writes_open_q;
-  logic [WRITES_W-1:0] w_done_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reads_open_q  <= '0;
       writes_open_q <= '0;
-      w_done_q      <= '0;
     end else begin
       reads_open_q  <= reads_open_q + READS_W'(ar_hs) - READS_W'(r_hs && m_axi_rlast);
       writes_open_q <= writes_open_q + WRITES_W'(aw_hs) - WRITES_W'(b_hs);
-      w_done_q      <= w_done_q + WRITES_W'(w_hs && m_axi_wlast) - WRITES_W'(b_hs);
     end
   end
 
@@ -174,52 +173,75 @@ module ptd_axi_chk #(
   assert property (m_axi_rvalid |-> reads_open_q != '0)
   else $error("FAIL: R beat with no read burst open");
 
-  b_expected :
-  assert property (m_axi_bvalid |-> w_done_q != '0)
-  else $error("FAIL: B response before the last W beat");
+  // ===========================================================================
+  // W bursts against AW lengths
+  // ===========================================================================
+  // The n-th W burst belongs to the n-th AW, and either can come first.
+  // Bursts are counted modulo a range that covers both directions.
+  logic [   LEN_W-1:0] aw_len_q   [1 << BURST_IDX_W];
+  logic [   LEN_W-1:0] w_len_q    [1 << BURST_IDX_W];
+  logic [BURSTS_W-1:0] aw_total_q;
+  logic [BURSTS_W-1:0] w_total_q;
+  logic [BURSTS_W-1:0] b_total_q;
+  logic [   LEN_W-1:0] w_beat_q;
+  logic [BURSTS_W-1:0] w_lead;
+  logic [BURSTS_W-1:0] w_shown;
+  logic [BURSTS_W-1:0] both_done;
+  logic                aw_known;
+  logic [   LEN_W-1:0] aw_len;
 
-  // ===========================================================================
-  // W beats against AW lengths
-  // ===========================================================================
-  // W data of this manager never runs ahead of its AW.
-  logic [LEN_W-1:0] aw_len_q[MAX_WRITES];
-  logic [SLOT_W-1:0] aw_slot_q;
-  logic [SLOT_W-1:0] w_slot_q;
-  logic [LEN_W-1:0] w_beat_q;
-  logic [WRITES_W-1:0] w_ahead_q;
+  assign w_lead    = w_total_q - aw_total_q;
+  assign w_shown   = w_total_q + BURSTS_W'(w_beat_q != '0 || m_axi_wvalid);
+  assign both_done = w_lead[BURSTS_W-1] ? w_total_q : aw_total_q;
+
+  // Length of the current W burst, taken from AW in the cycle it arrives
+  assign aw_known  = w_lead[BURSTS_W-1] || (aw_hs && w_lead == '0);
+  assign aw_len    = w_lead[BURSTS_W-1] ? aw_len_q[w_total_q[BURST_IDX_W-1:0]] : m_axi_awlen;
 
   always_ff @(posedge clk) begin
     if (aw_hs) begin
-      aw_len_q[aw_slot_q] <= m_axi_awlen;
+      aw_len_q[aw_total_q[BURST_IDX_W-1:0]] <= m_axi_awlen;
+    end
+    if (w_hs && m_axi_wlast) begin
+      w_len_q[w_total_q[BURST_IDX_W-1:0]] <= w_beat_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_slot_q <= '0;
-      w_slot_q  <= '0;
-      w_beat_q  <= '0;
-      w_ahead_q <= '0;
+      aw_total_q <= '0;
+      w_total_q  <= '0;
+      b_total_q  <= '0;
+      w_beat_q   <= '0;
     end else begin
-      if (aw_hs) begin
-        aw_slot_q <= aw_slot_q + 1'b1;
-      end
+      aw_total_q <= aw_total_q + BURSTS_W'(aw_hs);
+      w_total_q  <= w_total_q + BURSTS_W'(w_hs && m_axi_wlast);
+      b_total_q  <= b_total_q + BURSTS_W'(b_hs);
       if (w_hs) begin
         w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 1'b1;
-        if (m_axi_wlast) begin
-          w_slot_q <= w_slot_q + 1'b1;
-        end
       end
-      w_ahead_q <= w_ahead_q + WRITES_W'(aw_hs) - WRITES_W'(w_hs && m_axi_wlast);
     end
   end
 
-  w_after_aw :
-  assert property (m_axi_wvalid |-> w_ahead_q != '0)
-  else $error("FAIL: W beat without an accepted AW");
-
   w_last :
-  assert property (w_hs && w_ahead_q != '0 |-> m_axi_wlast == (w_beat_q == aw_len_q[w_slot_q]))
-  else $error("FAIL: WLAST on beat %0d of a %0d-beat burst", w_beat_q, aw_len_q[w_slot_q] + 1);
+  assert property (w_hs && aw_known |-> m_axi_wlast == (w_beat_q == aw_len))
+  else $error("FAIL: WLAST %0d on beat %0d of a %0d-beat burst", m_axi_wlast, w_beat_q, aw_len + 1);
+
+  w_beats :
+  assert property (w_hs && !m_axi_wlast |-> LEN_W'(w_beat_q + 1'b1) < LEN_W'(MAX_BEATS))
+  else $error("FAIL: W burst runs past %0d beats", MAX_BEATS);
+
+  aw_after_w :
+  assert property (aw_hs && !w_lead[BURSTS_W-1] |-> (w_lead != '0) ?
+      m_axi_awlen == w_len_q[aw_total_q[BURST_IDX_W-1:0]] : w_beat_q <= m_axi_awlen)
+  else $error("FAIL: AW length %0d does not match the W burst sent ahead of it", m_axi_awlen + 1);
+
+  w_ahead_limit :
+  assert property (!w_lead[BURSTS_W-1] |-> w_shown - aw_total_q <= BURSTS_W'(MAX_AHEAD))
+  else $error("FAIL: %0d W bursts ahead of their AW", w_shown - aw_total_q);
+
+  b_expected :
+  assert property (m_axi_bvalid |-> both_done != b_total_q)
+  else $error("FAIL: B response before both AW and the last W beat");
 
 endmodule

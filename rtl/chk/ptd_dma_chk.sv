@@ -81,6 +81,8 @@ module ptd_dma_chk
   localparam int unsigned MAX_XFERS = 16;
   localparam int unsigned XFER_IDX_W = $clog2(MAX_XFERS);
   localparam int unsigned XFER_W = XFER_IDX_W + 1;
+  // W can run ahead only of the bursts in the two-entry AW queue
+  localparam int unsigned W_AHEAD = 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -97,7 +99,8 @@ module ptd_dma_chk
       .LEN_W     (AXI_LEN_W),
       .MAX_BEATS (AXI_MAX_BEATS),
       .MAX_READS (MAX_BURSTS),
-      .MAX_WRITES(MAX_BURSTS)
+      .MAX_WRITES(MAX_BURSTS),
+      .MAX_AHEAD (W_AHEAD)
   ) u_axi (
       .clk          (clk),
       .rst_n        (rst_n),

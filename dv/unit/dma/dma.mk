@@ -33,6 +33,7 @@ DMA_CHK := \
 	rtl/chk/ptd_dma_burst_gen_chk.sv \
 	rtl/chk/ptd_dma_rd_client_chk.sv \
 	rtl/chk/ptd_dma_wr_client_chk.sv \
+	rtl/chk/ptd_dma_wr_chk.sv \
 	rtl/chk/ptd_dma_chk.sv
 
 DMA_TB := \
