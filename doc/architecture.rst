@@ -254,10 +254,14 @@ The slot is freed when its last or error beat enters the output FIFO.
 
 A write client takes data beats in request order into its send buffer and
 counts the rows written to each slot. A burst of the slot being issued is
-requested when that slot has every row the burst needs. The AW queue entry
-and the W order entry carry the client, start lane, tail lane, extra beat and
-first and last flags of the burst, and the W path rotates and strobes the
-beats from these. A second burst tag FIFO per client maps each write response
+requested when that slot has every row the burst needs. A grant pushes the
+burst into the two-entry AW queue and the eight-entry W order FIFO in the same
+cycle, so W beats never wait for AWREADY. The AW entry carries the client,
+address, length and W order slot. The W order entry carries the client, start
+lane, tail lane, extra beat and first and last flags, and the W path rotates
+and strobes the beats from these. A burst of the completion client is released
+to W only when it is shown on AW or dropped by the stop, so no W beat leaves
+for a dropped burst. A second burst tag FIFO per client maps each write response
 to its slot. The oldest slot gets its response when all of its beats have
 been taken and every issued burst has its response.
 
@@ -294,14 +298,14 @@ being sent, because rows are freed as their W beats leave.
 Write client    Buffer  Slots  Rate  Need
 ==============  ======  =====  ====  ======================================
 HARQ            2 KiB   4      1.00  Write-back at one beat per cycle
-Hard decisions  2 KiB   4      0.99  24 beats per job
+Hard decisions  2 KiB   4      1.00  24 beats per job
 Soft output     2 KiB   4      1.00  192 beats per job
-Completion      1 KiB   8      0.88  Several record writes in flight
+Completion      1 KiB   8      0.91  Several record writes in flight
 Encoder output  2 KiB   8      1.00  Eight K = 504 outputs in flight
 ==============  ======  =====  ====  ======================================
 
-A stream of 67-byte encoder-output writes completes one transfer every 27.6
-to 30.6 cycles with 8 in flight. Every buffer is a ``ptd_ram_1r1w``. The
+A stream of 67-byte encoder-output writes completes one transfer every 27.5
+to 30.4 cycles with 8 in flight. Every buffer is a ``ptd_ram_1r1w``. The
 8 KiB buffers map onto eight 128x64 fakeregfile macros, 4 KiB onto four
 128x64, 2 KiB onto four 64x64 and 1 KiB onto six 32x46, 50 macros in all.
 The transfer tables and tag FIFOs are flops, about 107 bits per slot.

@@ -107,7 +107,7 @@ Several transfers of one ID can be outstanding at once. Bursts of one ID are
 issued in the order of the transfers they belong to, and the bursts of one
 transfer in address order. W bursts are issued in the order of their AW
 addresses and can lead them, because WVALID does not wait for AWREADY. At
-most N_WLEAD W bursts lead their AW at any time. A W burst leads its AW from
+most 2 W bursts lead their AW at any time. A W burst leads its AW from
 the first cycle in which WVALID is asserted for its first beat until its AW
 handshake.
 
