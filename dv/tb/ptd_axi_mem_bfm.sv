@@ -94,12 +94,15 @@ module ptd_axi_mem_bfm
   int unsigned                                 wr_latency_min;
   int unsigned                                 wr_latency_max;
   int unsigned                                 ready_pct;
+  int unsigned                                 w_ready_pct;
   int unsigned                                 gap_pct;
   bit                                          reorder;
   bit                                          interleave;
   bit                                          interleave_asked;
   int unsigned                                 stall_permille;
   int unsigned                                 stall_max;
+  bit                                          aw_wait_w;
+  int unsigned                                 aw_wait_max;
 
   int unsigned                                 err_rd_nth;
   int unsigned                                 err_wr_nth;
@@ -136,6 +139,9 @@ module ptd_axi_mem_bfm
   burst_t                                      aw_queue         [  $];
   wbeat_t                                      w_queue          [  $];
   int unsigned                                 aw_beats_taken;
+  int unsigned                                 aw_accepted;
+  int unsigned                                 w_started;
+  int unsigned                                 aw_waited;
   bit                                          aw_any_error;
   logic            [                      1:0] aw_error_resp;
 
@@ -225,6 +231,9 @@ module ptd_axi_mem_bfm
     aw_queue.delete();
     w_queue.delete();
     aw_beats_taken = 0;
+    aw_accepted    = 0;
+    w_started      = 0;
+    aw_waited      = 0;
     aw_any_error   = 1'b0;
     aw_error_resp  = RESP_OKAY;
     r_active       = 1'b0;
@@ -304,6 +313,8 @@ module ptd_axi_mem_bfm
     interleave_asked = 1'b0;
     stall_permille   = 5;
     stall_max        = 64;
+    aw_wait_w        = $test$plusargs("axi_aw_wait_w");
+    aw_wait_max      = 20_000;
     rd_overtakes     = 0;
     wr_overtakes     = 0;
     stalls           = 0;
@@ -341,6 +352,9 @@ module ptd_axi_mem_bfm
     if ($value$plusargs("axi_wr_lat=%d", wr_latency_min)) wr_latency_max = wr_latency_min;
     void'($value$plusargs("axi_wr_lat_max=%d", wr_latency_max));
     void'($value$plusargs("axi_ready_pct=%d", ready_pct));
+    w_ready_pct = ready_pct;
+    void'($value$plusargs("axi_w_ready_pct=%d", w_ready_pct));
+    void'($value$plusargs("axi_aw_wait_max=%d", aw_wait_max));
     void'($value$plusargs("axi_gap_pct=%d", gap_pct));
     if ($test$plusargs("axi_reorder=0")) reorder = 1'b0;
     if ($value$plusargs("axi_interleave=%d", interleave_value)) begin
@@ -365,6 +379,7 @@ module ptd_axi_mem_bfm
       err_count_resp = (resp_arg == "DECERR") ? RESP_DECERR : RESP_SLVERR;
     end
     if (ready_pct == 0) ready_pct = 1;
+    if (w_ready_pct == 0) w_ready_pct = 1;
     if (gap_pct > 99) gap_pct = 99;
   end
 
@@ -622,6 +637,7 @@ module ptd_axi_mem_bfm
         burst.forced = count_error(1'b1, awid);
         order_counter++;
         aw_queue.push_back(burst);
+        aw_accepted++;
         wr_bursts[awid]++;
         wr_outstanding++;
         if (wr_outstanding > wr_peak) wr_peak = wr_outstanding;
@@ -631,6 +647,7 @@ module ptd_axi_mem_bfm
       if (wvalid && wready) begin
         w_queue.push_back('{wdata, wstrb, wlast});
         w_beat_total++;
+        if (w_burst_beat == 0) w_started++;
         w_burst_beat = wlast ? 0 : w_burst_beat + 1;
         if (w_queue.size() > 4 * MAX_BEATS * MAX_OUTSTANDING) begin
           fail("W data far ahead of write addresses");
@@ -660,8 +677,25 @@ module ptd_axi_mem_bfm
         end
       end
 
-      awready <= channel_go(aw_stall, ready_pct);
-      wready  <= channel_go(w_stall, ready_pct);
+      // Write address after its data
+      if (aw_wait_w) begin
+        bit data_seen;
+        data_seen = w_started > aw_accepted ||
+            (w_started == aw_accepted && wvalid && !wready && w_burst_beat == 0);
+        aw_waited = awvalid && !data_seen ? aw_waited + 1 : 0;
+        if (aw_waited > aw_wait_max) begin
+          fail($sformatf(
+               "AW id %0d at %012h waited %0d cycles with AWREADY low and no W beat of its burst",
+               awid,
+               awaddr,
+               aw_wait_max
+               ));
+        end
+        awready <= data_seen && channel_go(aw_stall, ready_pct);
+      end else begin
+        awready <= channel_go(aw_stall, ready_pct);
+      end
+      wready <= channel_go(w_stall, w_ready_pct);
     end
   end
 
