@@ -30,7 +30,51 @@ module ptd_axi_mgr_chk
   localparam int unsigned DESC_READS = 4;
   localparam int unsigned DESC_READ_BEATS = 8 * DESC_BEATS;
 
+  localparam int unsigned READ_SLOTS = 4;
+  localparam int unsigned SLOT_INPUT = 0;
+  localparam int unsigned SLOT_HARQ_FIRST = 1;
+  localparam int unsigned SLOT_HARQ_SECOND = 2;
+  localparam int unsigned SLOT_TABLE = 3;
+
   typedef logic [STRB_W-1:0] strb_t;
+
+  // Accepted write beat awaiting its address
+  typedef struct packed {
+    strb_t             strb;
+    logic              last;
+    logic [DATA_W-1:0] data;
+  } wbeat_t;
+
+  typedef enum logic [1:0] {
+    WB_NONE,
+    WB_WAIT,
+    WB_RUNNING,
+    WB_DONE
+  } wb_state_t;
+
+  // Decode job between its descriptor and its record, with the start of each
+  // read transfer it has yet to request
+  typedef struct packed {
+    logic [31:0]                 number;
+    logic [31:0]                 tag;
+    logic [63:0]                 harq_start;
+    logic [63:0]                 harq_stop;
+    logic [READ_SLOTS-1:0][63:0] read_start;
+    logic [READ_SLOTS-1:0]       read_due;
+    wb_state_t                   wb_state;
+    logic [31:0]                 wb_serial;
+    logic [63:0]                 wb_next;
+    logic [63:0]                 wb_at;
+  } dec_job_t;
+
+  // Read of a later job requested before the write-back of an earlier job on
+  // its HARQ buffer started
+  typedef struct packed {
+    logic [31:0]     earlier;
+    logic [ID_W-1:0] id;
+    logic [63:0]     addr;
+    logic [63:0]     requested;
+  } wb_wait_t;
 
   // Buffer named by a received descriptor
   typedef struct packed {
@@ -70,7 +114,10 @@ module ptd_axi_mgr_chk
   buffer_t                            candidates      [  2] [IDS] [$];
   issued_t                            issued          [  2] [IDS] [$];
   wburst_t                            aw_queue        [  $];
-  strb_t                              w_queue         [  $];
+  wbeat_t                             w_queue         [  $];
+  dec_job_t                           dec_jobs        [  $];
+  wb_wait_t                           wb_waits        [  $];
+  int unsigned                        dec_numbers;
   int unsigned                        w_beat;
 
   // Transfer in progress per direction and ID
@@ -201,6 +248,7 @@ module ptd_axi_mgr_chk
     longint unsigned        k0 = longint'(bits[8*'h10+16+:15]);
     longint unsigned        windows = longint'(bits[8*'h04+24+:4]);
     longint unsigned        split;
+    dec_job_t               job;
     descriptors++;
     if (trace) begin
       note($sformatf(
@@ -229,6 +277,33 @@ module ptd_axi_mgr_chk
       end
       add_buffer(WR, WID_HARD, out_addr, (k + 7) / 8);
       if (soft_out) add_buffer(WR, WID_SOFT, soft_addr, k);
+
+      job            = '0;
+      job.number     = dec_numbers++;
+      job.tag        = bits[31:0];
+      job.read_start = '0;
+      job.read_due   = '0;
+      job.wb_state   = WB_NONE;
+      if (e != 0) begin
+        job.read_start[SLOT_INPUT] = in_addr;
+        job.read_due[SLOT_INPUT]   = 1'b1;
+      end
+      if (table_mode) begin
+        job.read_start[SLOT_TABLE] = table_addr;
+        job.read_due[SLOT_TABLE]   = k != 0;
+      end
+      if (harq_mode == 2'd1 || harq_mode == 2'd2) begin
+        job.harq_start = harq_addr;
+        job.harq_stop  = harq_addr + 3 * k + 4 * m;
+        job.wb_state   = WB_WAIT;
+      end
+      if (harq_mode == 2'd2) begin
+        job.read_start[SLOT_HARQ_FIRST]  = harq_addr + split;
+        job.read_due[SLOT_HARQ_FIRST]    = 3 * k + 4 * m > split;
+        job.read_start[SLOT_HARQ_SECOND] = harq_addr;
+        job.read_due[SLOT_HARQ_SECOND]   = split != 0;
+      end
+      dec_jobs.push_back(job);
     end else if (op == 4'(OP_ENCODE)) begin
       add_buffer(RD, RID_ENC, in_addr, (k + 7) / 8);
       if (table_mode) add_buffer(RD, RID_ENC, table_addr, 2 * k);
@@ -299,6 +374,8 @@ module ptd_axi_mgr_chk
     end
     aw_queue.delete();
     w_queue.delete();
+    dec_jobs.delete();
+    wb_waits.delete();
     w_beat     = 0;
     ar_waiting = 1'b0;
     aw_waiting = 1'b0;
@@ -636,6 +713,155 @@ module ptd_axi_mgr_chk
   endfunction
 
   // ===========================================================================
+  // Reads behind the write-back of an earlier job on one HARQ buffer
+  // ===========================================================================
+  function automatic bit harq_shared(input dec_job_t earlier, input dec_job_t later);
+    return earlier.wb_state != WB_NONE && later.harq_stop > later.harq_start &&
+        earlier.harq_start < later.harq_stop && later.harq_start < earlier.harq_stop;
+  endfunction
+
+  function automatic string early_read(input int unsigned id, input longint unsigned addr,
+                                       input longint unsigned requested, input dec_job_t earlier);
+    return $sformatf(
+        "AR id %0d burst at %012h requested in cycle %0d, before the last write-back response of an earlier job on HARQ buffer %012h",
+        id,
+        addr,
+        requested,
+        earlier.harq_start
+    );
+  endfunction
+
+  function automatic bit slot_of_id(input int unsigned id, input int unsigned slot);
+    case (slot)
+      SLOT_INPUT:                        return id == RID_INPUT;
+      SLOT_HARQ_FIRST, SLOT_HARQ_SECOND: return id == RID_HARQ;
+      SLOT_TABLE:                        return id == RID_TABLE;
+      default:                           return 1'b0;
+    endcase
+  endfunction
+
+  // The first burst of a read transfer belongs to the oldest job that still
+  // has a read starting in that beat. A job that skipped a read after an
+  // error can take the burst of a later one, which only makes the check
+  // milder.
+  function automatic void take_job_read(input int unsigned id, input longint unsigned addr,
+                                        input longint unsigned requested);
+    int owner = -1;
+    foreach (dec_jobs[n]) begin
+      for (int slot = 0; slot < READ_SLOTS; slot++) begin
+        if (owner < 0 && dec_jobs[n].read_due[slot] && slot_of_id(
+                id, slot
+            ) && beat_of(
+                dec_jobs[n].read_start[slot]
+            ) == beat_of(
+                addr
+            )) begin
+          owner = n;
+          dec_jobs[n].read_due[slot] = 1'b0;
+        end
+      end
+      if (owner >= 0) break;
+    end
+    if (owner < 0) return;
+
+    for (int n = 0; n < owner; n++) begin
+      if (!harq_shared(dec_jobs[n], dec_jobs[owner])) continue;
+      case (dec_jobs[n].wb_state)
+        WB_RUNNING: fail({early_read(id, addr, requested, dec_jobs[n]), ", write-back running"});
+        WB_DONE: begin
+          if (requested <= dec_jobs[n].wb_at) begin
+            fail($sformatf(
+                 "%s, last response in cycle %0d",
+                 early_read(
+                     id, addr, requested, dec_jobs[n]
+                 ),
+                 dec_jobs[n].wb_at
+                 ));
+          end
+        end
+        WB_WAIT: wb_waits.push_back('{dec_jobs[n].number, ID_W'(id), addr, requested});
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // The first write-back transfer on a buffer belongs to the oldest job that
+  // has yet to write it back
+  function automatic void take_wb_burst(input longint unsigned addr, input int unsigned beats,
+                                        input bit opened);
+    if (opened) begin
+      foreach (dec_jobs[n]) begin
+        if (dec_jobs[n].wb_state != WB_WAIT || beat_of(
+                dec_jobs[n].harq_start
+            ) != beat_of(
+                addr
+            )) begin
+          continue;
+        end
+        dec_jobs[n].wb_state  = WB_RUNNING;
+        dec_jobs[n].wb_serial = serial[WR][WID_HARQ];
+        dec_jobs[n].wb_at     = cycle;
+        foreach (wb_waits[w]) begin
+          if (wb_waits[w].earlier != dec_jobs[n].number) continue;
+          fail($sformatf(
+               "%s, write-back started in cycle %0d",
+               early_read(
+                   wb_waits[w].id, wb_waits[w].addr, wb_waits[w].requested, dec_jobs[n]
+               ),
+               cycle
+               ));
+        end
+        break;
+      end
+    end
+    foreach (dec_jobs[n]) begin
+      if (dec_jobs[n].wb_state == WB_RUNNING && dec_jobs[n].wb_serial == serial[WR][WID_HARQ]) begin
+        dec_jobs[n].wb_next = beat_of(addr) + longint'(beats) * STRB_W;
+      end
+    end
+  endfunction
+
+  // A write-back ends with the last response of its bursts once the last one
+  // is issued, its transfer has failed or a later transfer has started
+  function automatic void update_write_backs();
+    bit issued_all;
+    foreach (dec_jobs[n]) begin
+      if (dec_jobs[n].wb_state != WB_RUNNING) continue;
+      issued_all = dec_jobs[n].wb_next >= beat_end(dec_jobs[n].harq_stop) ||
+          dec_jobs[n].wb_serial != serial[WR][WID_HARQ] || xfer_failed[WR][WID_HARQ];
+      if (issued_all && outstanding_of(WR, WID_HARQ, dec_jobs[n].wb_serial) == 0) begin
+        dec_jobs[n].wb_state = WB_DONE;
+        dec_jobs[n].wb_at    = cycle;
+      end
+    end
+  endfunction
+
+  // A decode record follows every write response of its job, and records of
+  // one ring come in descriptor order. The job of the record leaves the list
+  // with every earlier one that has no write-back running, because those had
+  // their records or were dropped unread. A job that leaves while it waits
+  // for its write-back has none.
+  function automatic void take_record(input logic [DATA_W-1:0] data);
+    logic [31:0] tag = data[31:0];
+    logic        ring = data[32+16];
+    int          owner = -1;
+    if (ring != 1'b0) return;
+    foreach (dec_jobs[n]) begin
+      if (dec_jobs[n].tag == tag && dec_jobs[n].wb_state != WB_RUNNING) begin
+        owner = n;
+        break;
+      end
+    end
+    for (int n = owner; n >= 0; n--) begin
+      if (dec_jobs[n].wb_state == WB_RUNNING) continue;
+      for (int w = wb_waits.size() - 1; w >= 0; w--) begin
+        if (wb_waits[w].earlier == dec_jobs[n].number) wb_waits.delete(w);
+      end
+      dec_jobs.delete(n);
+    end
+  endfunction
+
+  // ===========================================================================
   // Write data
   // ===========================================================================
   function automatic strb_t expected_strobes(input wburst_t burst, input int unsigned beat);
@@ -665,15 +891,29 @@ module ptd_axi_mgr_chk
     return 1'b1;
   endfunction
 
+  // W beats can come before their address. Every W burst takes the next
+  // accepted address in order, and its WLAST must fall on that burst's length.
   function automatic void take_write_beats();
     while (aw_queue.size() != 0 && w_queue.size() != 0) begin
       wburst_t burst = aw_queue[0];
-      strb_t   strb = w_queue.pop_front();
+      wbeat_t  beat = w_queue.pop_front();
+      strb_t   strb = beat.strb;
       strb_t   want;
+      if (beat.last != (w_beat + 1 == burst.beats)) begin
+        fail($sformatf(
+             "W id %0d beat %0d of burst at %012h: WLAST %0d, the burst has %0d beats",
+             burst.id,
+             w_beat,
+             burst.addr,
+             beat.last,
+             burst.beats
+             ));
+      end
       if (burst.id == ID_W'(WID_CPL)) begin
         if (strb != '1) begin
           fail($sformatf("W id %0d beat %0d: record strobes %08h", burst.id, w_beat, strb));
         end
+        take_record(beat.data);
       end else if (!burst.known) begin
         if (!strobes_shaped(strb, w_beat, burst.beats)) begin
           fail($sformatf(
@@ -716,6 +956,7 @@ module ptd_axi_mgr_chk
       for (int i = 0; i < IDS; i++) serial[d][i] = 0;
     end
     descriptors     = 0;
+    dec_numbers     = 0;
     desc_reads_peak = 0;
     for (int i = 0; i < IDS; i++) pairs_seen[i] = 0;
     trace = $test$plusargs("axi_trace");
@@ -745,14 +986,20 @@ module ptd_axi_mgr_chk
         end
       end
       if (rsp.bvalid && req.bready) take_response(WR, int'(rsp.bid), rsp.bresp, 1'b1);
+      update_write_backs();
 
       if (req.arvalid && rsp.arready) begin
         longint unsigned start;
         longint unsigned stop;
         bit              matched;
+        int unsigned     old_serial;
+        old_serial = serial[RD][req.arid];
         take_burst(RD, int'(req.arid), longint'(req.araddr), int'(req.arlen) + 1, ar_since, start,
                    stop, matched);
         if (int'(req.arid) == RID_DESC) take_desc_read(longint'(req.araddr), int'(req.arlen) + 1);
+        if (serial[RD][req.arid] != old_serial) begin
+          take_job_read(int'(req.arid), longint'(req.araddr), ar_since);
+        end
       end
 
       if (req.awvalid && rsp.awready) begin
@@ -760,13 +1007,19 @@ module ptd_axi_mgr_chk
         longint unsigned stop;
         bit              matched;
         wburst_t         burst;
+        int unsigned     old_serial;
+        old_serial = serial[WR][req.awid];
         take_burst(WR, int'(req.awid), longint'(req.awaddr), int'(req.awlen) + 1, aw_since, start,
                    stop, matched);
+        if (int'(req.awid) == WID_HARQ) begin
+          take_wb_burst(longint'(req.awaddr), int'(req.awlen) + 1,
+                        serial[WR][WID_HARQ] != old_serial);
+        end
         burst = '{req.awid, 64'(req.awaddr), 9'(req.awlen) + 9'd1, start, stop, matched};
         aw_queue.push_back(burst);
       end
 
-      if (req.wvalid && rsp.wready) w_queue.push_back(req.wstrb);
+      if (req.wvalid && rsp.wready) w_queue.push_back('{req.wstrb, req.wlast, req.wdata});
       take_write_beats();
     end
   end
