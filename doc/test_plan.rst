@@ -68,6 +68,9 @@ Memory model         At most 8 read and 8 write bursts outstanding
 Memory model         AR, AW and W held stable until ready
 Memory model         WLAST on the last beat of each burst, no strobe below the
                      start address
+Memory model         With ``+axi_aw_wait_w``, AWREADY only after a W beat of
+                     the burst is seen, and no address left waiting for one
+                     for 20,000 cycles
 Manager checker      Each burst on a client ID of the build
 Manager checker      Each data transfer starts a buffer of a descriptor read
                      on the port and is split only at the 32-beat limit or a
@@ -84,6 +87,12 @@ Manager checker      At most one burst of a failed transfer after its error
                      every burst of the failed one has its response
 Manager checker      HARQ read only after the last write response of the
                      write-back to the same bytes
+Manager checker      No input, HARQ or table read of a decode job requested
+                     before the last write response of the write-back of an
+                     earlier job on the same HARQ buffer
+Manager checker      W beats, also ahead of their address, taken by the
+                     accepted addresses in order, with WLAST on the last beat
+                     of each
 Manager checker      At most four descriptor reads in flight, each from its AR
                      handshake to its last R beat
 Manager checker      The first part of a split HARQ read (from HARQ_ADDR + P)
@@ -211,6 +220,16 @@ Runs                                Section  Rule and check
                                              later job is requested after the last write
                                              response of the earlier write-back (known
                                              failure).
+``harq_wb_table_k512``              4.4      The same at K = 512 on eight windows and a fixed
+                                             150-cycle memory, checked by the manager checker
+                                             and the model (known failure).
+``aw_wait_w_k40`` and               2.1      A memory that takes a write address only after a
+``aw_wait_w_k40_min``                        W beat of its burst, with WREADY always high. One
+                                             K = 40 job completes OK with the model's bytes
+                                             (known failure).
+``aw_wait_w_mix`` and               2.1      The same memory under ``stream_mix`` and under
+``aw_wait_w_throughput``                     ``throughput`` with its rate target (known
+                                             failures).
 ``cpl_after_data`` and              11, 12   Forty-eight random decode and encode jobs run
 ``cpl_after_data_min``                       with write responses after 1 to 500 cycles. Every
                                              record write is requested after the write
