@@ -91,6 +91,7 @@ module ptd_agu_formal
 
   ptd_job_if job_in ();
   ptd_job_if job_out ();
+  ptd_job_if job_loaded ();
   ptd_dma_rd_if table_rd ();
   ptd_half_if half ();
   ptd_addr_if address ();
@@ -114,6 +115,9 @@ module ptd_agu_formal
     job_in.job.ilv_mode = ILV_QPP;
     job_in.job.status   = ST_OK;
     job_out.ready       = 1'b1;
+    job_loaded.valid    = 1'b0;
+    job_loaded.ready    = 1'b0;
+    job_loaded.job      = '0;
     table_rd.req_ready  = 1'b0;
     table_rd.data_valid = 1'b0;
     table_rd.data       = '0;
@@ -144,9 +148,11 @@ module ptd_agu_formal
       .rst_n   (rst_n),
       .job_in  (job_in.dst),
       .job_out (job_out.src),
+      .loaded  (job_loaded.mon),
       .table_rd(table_rd.client),
       .half    (half.agu),
-      .addr    (address.src)
+      .addr    (address.src),
+      .wb_note (1'b0)
   );
 
   // Direct form of the permutation, independent of the step recursion

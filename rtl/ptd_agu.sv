@@ -12,9 +12,13 @@ module ptd_agu
 
     ptd_job_if.dst       job_in,
     ptd_job_if.src       job_out,
+    ptd_job_if.mon       loaded,
     ptd_dma_rd_if.client table_rd,
     ptd_half_if.agu      half,
-    ptd_addr_if.src      addr
+    ptd_addr_if.src      addr,
+
+    // write-back outcome of a token passed on before its write-back ended
+    input logic wb_note
 );
 
   localparam int unsigned PAIR_W = K_W - 1;
@@ -27,6 +31,7 @@ module ptd_agu
     JOB_IDLE,
     JOB_WAIT,
     JOB_PREP,
+    JOB_HOLD,
     JOB_TABLE,
     JOB_OUT
   } job_state_e;
@@ -64,6 +69,7 @@ module ptd_agu
   logic             commit;
   logic             handed;
   logic             early_out;
+  logic             wb_pending;
 
   logic             shadow_valid;
   logic             shadow_table;
@@ -86,7 +92,8 @@ module ptd_agu
   end
 
   assign prep_start = job_state == JOB_WAIT && !shadow_valid;
-  assign load_start = job_state == JOB_PREP && prep_done && table_job;
+  assign load_start = table_job && !wb_pending &&
+                      ((job_state == JOB_PREP && prep_done) || job_state == JOB_HOLD);
   assign commit = (job_state == JOB_PREP && prep_done && !table_job) ||
                   (job_state == JOB_TABLE && load_done && load_status == ST_OK);
   assign half.agu_ready = shadow_valid;
@@ -106,7 +113,10 @@ module ptd_agu
           if (job_in.valid) job_state <= (job_in.job.status == ST_OK) ? JOB_WAIT : JOB_OUT;
         end
         JOB_WAIT:  if (prep_start) job_state <= JOB_PREP;
-        JOB_PREP:  if (prep_done) job_state <= table_job ? JOB_TABLE : JOB_OUT;
+        JOB_PREP: begin
+          if (prep_done) job_state <= !table_job ? JOB_OUT : wb_pending ? JOB_HOLD : JOB_TABLE;
+        end
+        JOB_HOLD:  if (!wb_pending) job_state <= JOB_TABLE;
         JOB_TABLE: if (load_done) job_state <= JOB_OUT;
         JOB_OUT:   if (handed || job_out.ready) job_state <= JOB_IDLE;
         default:   job_state <= JOB_IDLE;
@@ -123,6 +133,20 @@ module ptd_agu
     end else if (job_state == JOB_TABLE && load_done && load_status != ST_OK) begin
       job_q.status    <= load_status;
       job_q.err_field <= load_detail;
+    end
+  end
+
+  // A HARQ job that found both channel-store halves free leaves the load stage
+  // with HARQ_STATE PENDING, and its write-back ends at wb_note. Table reads
+  // wait for the note, because no read of a later job on the same HARQ buffer
+  // may start before the last write response.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_pending <= 1'b0;
+    end else if (loaded.valid && loaded.ready && loaded.job.harq_state == HARQ_PENDING) begin
+      wb_pending <= 1'b1;
+    end else if (wb_note) begin
+      wb_pending <= 1'b0;
     end
   end
 

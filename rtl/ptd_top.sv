@@ -211,9 +211,11 @@ module ptd_top
       .rst_n   (rst_n),
       .job_in  (job_fetched.dst),
       .job_out (job_setup.src),
+      .loaded  (job_loaded.mon),
       .table_rd(dma_rd[RD_TABLE].client),
       .half    (half_ctl.agu),
-      .addr    (ilv_addr.src)
+      .addr    (ilv_addr.src),
+      .wb_note (wb_note)
   );
 
   ptd_derm #(

@@ -43,6 +43,7 @@ module ptd_agu_core_flat
 
   ptd_job_if job_in ();
   ptd_job_if job_out ();
+  ptd_job_if job_loaded ();
   ptd_dma_rd_if table_rd ();
   ptd_half_if half ();
   ptd_addr_if addr ();
@@ -54,6 +55,11 @@ module ptd_agu_core_flat
   assign job_out_valid = job_out.valid;
   assign job_out_job = job_out.job;
   assign job_out.ready = job_out_ready;
+
+  // Only table reads wait for a write-back, and this core has no table RAM
+  assign job_loaded.valid = 1'b0;
+  assign job_loaded.ready = 1'b0;
+  assign job_loaded.job = '0;
 
   assign table_rd_req_valid = table_rd.req_valid;
   assign table_rd_req_addr = table_rd.req_addr;
@@ -91,9 +97,11 @@ module ptd_agu_core_flat
       .rst_n(rst_n),
       .job_in(job_in.dst),
       .job_out(job_out.src),
+      .loaded(job_loaded.mon),
       .table_rd(table_rd.client),
       .half(half.agu),
-      .addr(addr.src)
+      .addr(addr.src),
+      .wb_note(1'b0)
   );
 
 endmodule
