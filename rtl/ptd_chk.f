@@ -11,6 +11,7 @@ rtl/chk/ptd_dma_rd_client_chk.sv
 rtl/chk/ptd_dma_wr_client_chk.sv
 rtl/chk/ptd_encoder_chk.sv
 rtl/chk/ptd_ext_store_chk.sv
+rtl/chk/ptd_harq_order_chk.sv
 rtl/chk/ptd_iter_ctrl_chk.sv
 rtl/chk/ptd_job_queue_chk.sv
 rtl/chk/ptd_jq_desc_model.sv

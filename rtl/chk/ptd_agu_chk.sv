@@ -26,6 +26,12 @@ module ptd_agu_chk
     input addr_t    req_addr,
     input dma_len_t req_len,
 
+    // write-back of a token passed on before it ended
+    input logic        loaded_valid,
+    input logic        loaded_ready,
+    input harq_state_e loaded_harq_state,
+    input logic        wb_note,
+
     // preparation and hand-over
     input logic prep_start,
     input logic prep_done,
@@ -125,6 +131,34 @@ module ptd_agu_chk
                    (addr_valid && $stable(addr_addr) && $stable(addr_last)))
   else $error("FAIL: address beat changed before it was taken");
   // verilog_format: on
+
+  // ===========================================================================
+  // Table reads behind a HARQ write-back
+  // ===========================================================================
+  logic wb_open;
+  logic req_waiting;
+  logic req_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_open     <= 1'b0;
+      req_waiting <= 1'b0;
+    end else begin
+      if (loaded_valid && loaded_ready && loaded_harq_state == HARQ_PENDING) wb_open <= 1'b1;
+      else if (wb_note) wb_open <= 1'b0;
+      req_waiting <= req_valid && !req_ready;
+    end
+  end
+
+  assign req_start = req_valid && !req_waiting;
+
+  a_table_after_wb :
+  assert property (req_start |-> !wb_open)
+  else $error("FAIL: table read requested while an earlier write-back is pending");
+
+  a_note_open :
+  assert property (wb_note |-> wb_open)
+  else $error("FAIL: wb_note without a token passed on before its write-back ended");
 
   // ===========================================================================
   // Tokens and hand-over
@@ -249,39 +283,43 @@ endmodule
 bind ptd_agu ptd_agu_chk #(
     .TABLE_EN(TABLE_EN)
 ) u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .job_in_valid  (job_in.valid),
-    .job_in_ready  (job_in.ready),
-    .job_in_status (job_in.job.status),
-    .job_in_windows(job_in.job.windows),
-    .job_out_valid (job_out.valid),
-    .job_out_ready (job_out.ready),
-    .job_out_job   (job_out.job),
-    .req_valid     (table_rd.req_valid),
-    .req_ready     (table_rd.req_ready),
-    .req_addr      (table_rd.req_addr),
-    .req_len       (table_rd.req_len),
-    .prep_start    (prep_start),
-    .prep_done     (prep_done),
-    .job_switch    (half.job_switch),
-    .half_start    (half.half_start),
-    .agu_ready     (half.agu_ready),
-    .streaming     (streaming),
-    .stream_table  (stream_table),
-    .act_k         (act_k),
-    .act_win_en    (act_win_en),
-    .act_win_pairs (act_win_pairs),
-    .addr_valid    (addr.valid),
-    .addr_ready    (addr.ready),
-    .addr_lane_en  (addr.lane_en),
-    .addr_addr     (addr.addr),
-    .addr_last     (addr.last),
-    .issue         (issue),
-    .issue_beat    (issue_beat),
-    .table_read    (table_read),
-    .table_beat    (table_beat),
-    .fifo_push     (fifo_push),
-    .fifo_pop      (fifo_pop),
-    .fifo_count    (fifo_count)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .job_in_valid     (job_in.valid),
+    .job_in_ready     (job_in.ready),
+    .job_in_status    (job_in.job.status),
+    .job_in_windows   (job_in.job.windows),
+    .job_out_valid    (job_out.valid),
+    .job_out_ready    (job_out.ready),
+    .job_out_job      (job_out.job),
+    .req_valid        (table_rd.req_valid),
+    .req_ready        (table_rd.req_ready),
+    .req_addr         (table_rd.req_addr),
+    .req_len          (table_rd.req_len),
+    .loaded_valid     (loaded.valid),
+    .loaded_ready     (loaded.ready),
+    .loaded_harq_state(loaded.job.harq_state),
+    .wb_note          (wb_note),
+    .prep_start       (prep_start),
+    .prep_done        (prep_done),
+    .job_switch       (half.job_switch),
+    .half_start       (half.half_start),
+    .agu_ready        (half.agu_ready),
+    .streaming        (streaming),
+    .stream_table     (stream_table),
+    .act_k            (act_k),
+    .act_win_en       (act_win_en),
+    .act_win_pairs    (act_win_pairs),
+    .addr_valid       (addr.valid),
+    .addr_ready       (addr.ready),
+    .addr_lane_en     (addr.lane_en),
+    .addr_addr        (addr.addr),
+    .addr_last        (addr.last),
+    .issue            (issue),
+    .issue_beat       (issue_beat),
+    .table_read       (table_read),
+    .table_beat       (table_beat),
+    .fifo_push        (fifo_push),
+    .fifo_pop         (fifo_pop),
+    .fifo_count       (fifo_count)
 );
