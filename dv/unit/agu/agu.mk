@@ -10,7 +10,7 @@ AGU_SRC   := rtl/ptd_pkg.sv rtl/ptd_job_if.sv rtl/ptd_dma_rd_if.sv rtl/ptd_half_
              dv/unit/common/ptd_qpp_tb_pkg.sv dv/unit/agu/ptd_agu_tb.sv
 
 # Test and seed of each run
-AGU_RUNS  := sweep:11 table:23 table:24 table:25 reset:37 edges:26
+AGU_RUNS  := sweep:11 table:23 table:24 table:25 reset:37 edges:26 wb_hold:41
 
 .PHONY: test-agu
 test-agu:

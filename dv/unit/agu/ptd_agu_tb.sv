@@ -16,11 +16,13 @@ module ptd_agu_tb;
   // ===========================================================================
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic wb_note = 1'b0;
 
   always #CLOCK_HALF clk = ~clk;
 
   ptd_job_if job_in ();
   ptd_job_if job_out ();
+  ptd_job_if loaded ();
   ptd_dma_rd_if table_rd ();
   ptd_half_if half ();
   ptd_addr_if addr ();
@@ -32,9 +34,11 @@ module ptd_agu_tb;
       .rst_n   (rst_n),
       .job_in  (job_in.dst),
       .job_out (job_out.src),
+      .loaded  (loaded.mon),
       .table_rd(table_rd.client),
       .half    (half.agu),
-      .addr    (addr.src)
+      .addr    (addr.src),
+      .wb_note (wb_note)
   );
 
   // ===========================================================================
@@ -303,6 +307,67 @@ module ptd_agu_tb;
         table_rd.req_ready = 1'b0;
         serve_table();
       end
+    end
+  end
+
+  // ===========================================================================
+  // Write-backs of tokens passed on by the load stage
+  // ===========================================================================
+  logic   wb_running = 1'b0;
+  logic   wb_source_on = 1'b0;
+  logic   req_waiting = 1'b0;
+  longint note_cycle = -10;
+  int     wb_count = 0;
+  int     table_held = 0;
+
+  initial begin
+    loaded.valid = 1'b0;
+    loaded.ready = 1'b0;
+    loaded.job   = '0;
+  end
+
+  // Tokens that left with their write-back done come between, and must not
+  // hold a table read
+  task automatic pass_token(input harq_state_e state);
+    @(negedge clk);
+    loaded.valid          = 1'b1;
+    loaded.ready          = 1'b1;
+    loaded.job            = '0;
+    loaded.job.harq_state = state;
+    @(negedge clk);
+    loaded.valid = 1'b0;
+    loaded.ready = 1'b0;
+  endtask
+
+  task automatic wb_source();
+    while (wb_source_on) begin
+      repeat (rand_range(0, 150)) @(negedge clk);
+      if ($urandom % 3 == 0) pass_token(($urandom % 2 == 0) ? HARQ_UPDATED : HARQ_UNCHANGED);
+      pass_token(HARQ_PENDING);
+      wb_count++;
+      repeat (rand_range(20, 900)) @(negedge clk);
+      wb_note = 1'b1;
+      @(negedge clk);
+      wb_note = 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_running  <= 1'b0;
+      req_waiting <= 1'b0;
+    end else begin
+      if (table_rd.req_valid && !req_waiting) begin
+        if (wb_running) fail("table read requested while a write-back is pending");
+        if (cycle - note_cycle <= 2) table_held++;
+      end
+      if (loaded.valid && loaded.ready && loaded.job.harq_state == HARQ_PENDING) begin
+        wb_running <= 1'b1;
+      end else if (wb_note) begin
+        wb_running <= 1'b0;
+        note_cycle <= cycle;
+      end
+      req_waiting <= table_rd.req_valid && !table_rd.req_ready;
     end
   end
 
@@ -622,6 +687,37 @@ module ptd_agu_tb;
     join
   endtask
 
+  // Table and QPP jobs while write-backs of earlier tokens come and go. A
+  // table read that would start during a write-back must start two cycles
+  // after its wb_note.
+  task automatic test_wb_hold();
+    job_t jobs  [$];
+    int   halves[$];
+    for (int n = 0; n < 40; n++) begin
+      int k;
+      int windows;
+      k       = 8 * rand_range(5, 768);
+      windows = legal_windows(k);
+      if ($urandom % 5 < 3) jobs.push_back(table_job(k, windows, 0));
+      else jobs.push_back(qpp_job(k, windows));
+      halves.push_back(2);
+    end
+    ready_percent = 90;
+    wb_source_on  = 1'b1;
+    fork
+      wb_source();
+      begin
+        fork
+          foreach (jobs[n]) send(jobs[n], halves[n]);
+          control(jobs.size());
+        join
+        wb_source_on = 1'b0;
+      end
+    join
+    $display("write-backs %0d, table reads held to their wb_note %0d", wb_count, table_held);
+    if (table_held < 3) fail($sformatf("only %0d table reads were held", table_held));
+  endtask
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -634,11 +730,12 @@ module ptd_agu_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     case (test_name)
-      "sweep": test_sweep();
-      "table": test_table();
-      "reset": test_reset();
-      "edges": test_edges();
-      default: fail($sformatf("unknown test %s", test_name));
+      "sweep":   test_sweep();
+      "table":   test_table();
+      "reset":   test_reset();
+      "edges":   test_edges();
+      "wb_hold": test_wb_hold();
+      default:   fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(negedge clk);
     if (sent.size() != 0) fail($sformatf("%0d tokens never came out", sent.size()));
