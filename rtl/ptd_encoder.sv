@@ -306,20 +306,34 @@ module ptd_encoder
                         && code_job.ilv_mode == ILV_QPP;
   assign prep_start = code_needs_prep && !prep_running && !(prep_valid && prep_ptr == code_ptr);
 
+  // The set-up belongs to the job at the encode pointer only. It is dropped
+  // when that job leaves, also while it is still running, because the
+  // pointer compare alone cannot tell a job from the one 32 jobs later.
+  logic prep_current;
+  logic code_leave;
+
+  assign code_leave = code_start || code_skip;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prep_running <= 1'b0;
+      prep_current <= 1'b0;
       prep_valid   <= 1'b0;
       prep_ptr     <= '0;
     end else begin
       if (prep_start) begin
         prep_running <= 1'b1;
+        prep_current <= 1'b1;
         prep_valid   <= 1'b0;
         prep_ptr     <= code_ptr;
       end
       if (prep_done) begin
         prep_running <= 1'b0;
-        prep_valid   <= 1'b1;
+        prep_valid   <= prep_current && !code_leave;
+      end
+      if (code_leave) begin
+        prep_current <= 1'b0;
+        prep_valid   <= 1'b0;
       end
     end
   end

@@ -41,6 +41,13 @@ module ptd_encoder_chk
     input logic                              lanes_idle,
     input logic                              lanes_finishing,
     input logic                              code_qpp,
+    input logic                              code_job_qpp,
+    input k_t                                code_k,
+    input k_t                                code_f1,
+    input k_t                                code_f2,
+    input k_t         [       ENC_LANES-1:0] pi_start,
+    input k_t         [       ENC_LANES-1:0] step_start,
+    input k_t                                step_delta,
     input logic       [                 2:0] sys_closed,
     input logic       [                 2:0] par_closed,
     input logic       [                 2:0] sys_queue_count,
@@ -183,6 +190,47 @@ module ptd_encoder_chk
   assert property (code_start && !lanes_idle |-> lanes_finishing && code_qpp)
   else $error("FAIL: job started in busy lanes");
 
+  // ===========================================================================
+  // Lane set-up of the started job
+  // ===========================================================================
+  // pi(i) = f1 i + f2 i^2, step(i) = pi(i + 16) - pi(i), delta = 512 f2, mod K
+  logic setup_own;
+
+  always_comb begin
+    longint unsigned modulus;
+    longint unsigned f1;
+    longint unsigned f2;
+    longint unsigned span;
+    setup_own = 1'b1;
+    modulus   = (code_k == '0) ? 64'd1 : 64'(code_k);
+    f1        = 64'(code_f1);
+    f2        = 64'(code_f2);
+    span      = 64'(ENC_LANES);
+    for (int lane = 0; lane < ENC_LANES; lane++) begin
+      longint unsigned index;
+      longint unsigned pi_value;
+      longint unsigned step_value;
+      index      = 64'(lane);
+      pi_value   = (f1 * index + f2 * index * index) % modulus;
+      step_value = (f1 * span + f2 * (2 * span * index + span * span)) % modulus;
+      if (64'(pi_start[lane]) != pi_value || 64'(step_start[lane]) != step_value) begin
+        setup_own = 1'b0;
+      end
+    end
+    if (64'(step_delta) != (f2 * 2 * span * span) % modulus) setup_own = 1'b0;
+  end
+
+  qpp_setup_own_job :
+  assert property (code_start && code_job_qpp |-> setup_own)
+  else
+    $error(
+        "FAIL: QPP job started with the lane set-up of another job (K %0d f1 %0d f2 %0d pi(1) %0d)",
+        code_k,
+        code_f1,
+        code_f2,
+        pi_start[1]
+    );
+
   closes_bound :
   assert property (sys_closed <= 3'd4 && par_closed <= 3'd4)
   else $error("FAIL: more closed jobs than contexts");
@@ -320,6 +368,13 @@ bind ptd_encoder ptd_encoder_chk #(
     .lanes_idle      (lanes_idle),
     .lanes_finishing (lanes_finishing),
     .code_qpp        (code_qpp_q),
+    .code_job_qpp    (code_job.ilv_mode == ILV_QPP),
+    .code_k          (code_job.k),
+    .code_f1         (code_job.f1),
+    .code_f2         (code_job.f2),
+    .pi_start        (pi_start),
+    .step_start      (step_start),
+    .step_delta      (step_delta),
     .sys_closed      (sys_closed),
     .par_closed      (par_closed),
     .sys_queue_count (u_cbuf.u_sys_queue.count),

@@ -53,6 +53,7 @@ ENC_TESTS := \
 	backlog:116:+done_min=8 \
 	slowout:117:+queue_min=56 \
 	tokerr:118 \
+	stale:119 \
 	perf:108:+rate_min=16 \
 	perf095:109:+rate_min=16 \
 	perf504:110:+rate_min=16 \

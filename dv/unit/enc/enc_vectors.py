@@ -418,6 +418,41 @@ def test_slowout(t):
         t.add(d)
 
 
+def setup_free_jobs(t, count):
+    """Jobs that need no QPP set-up: K = 41 failing its check, every eighth a table job."""
+    for index in range(count):
+        if index % 8 == 7:
+            d = descriptor(t.rng, t.alloc, 40, table=True)
+            t.load_input(d)
+            t.load_table(d, t.rng.permutation(40))
+            t.add(d)
+            continue
+        d = descriptor(t.rng, t.alloc, 40)
+        t.load_input(d)
+        bad = dict(d, k=41)
+        status, detail = job.check_descriptor(bad, job.RING_ENC)
+        assert status == job.ST_BAD_FIELD and detail == job.FLD_K
+        t.add(bad, token_status=status, token_detail=detail)
+
+
+def test_stale(t):
+    """QPP jobs 32 and 64 ring positions apart, with only set-up-free jobs between.
+
+    The first job's input read fails while its set-up runs, so that set-up
+    finishes after the job has left the encode stage.
+    """
+    d = descriptor(t.rng, t.alloc, 40, memory=3, qpp=(17, 30))
+    t.load_input(d)
+    read_error(t, d, job.RESP_SLVERR)
+    t.add(d)
+    setup_free_jobs(t, 31)
+    for f2, gap in ((10, 0), (30, 31), (10, 63), (20, 0)):
+        d = descriptor(t.rng, t.alloc, 40, memory=3, qpp=(17, f2))
+        t.load_input(d)
+        t.add(d)
+        setup_free_jobs(t, gap)
+
+
 def test_perf(t, k, e, count):
     f1, f2 = qpp_coefficients(k) if k == 6144 else random_qpp(t.rng, k)
     for _ in range(count):
@@ -444,6 +479,7 @@ TESTS = {
                 lambda t: test_perf(t, 504, 531, 8)),
     "perf095": (21, dict(latency=(200, 200), ready=100, gap=0),
                 lambda t: test_perf(t, 6144, 6468, 8)),
+    "stale":   (29, dict(latency=(12, 16), ready=100, gap=0), test_stale),
     "rows":    (23, dict(latency=(150, 250), ready=100, gap=0), test_rows),
     "tblerr":  (24, dict(latency=(1, 60), ready=70, gap=30), test_tblerr),
     "edges":   (25, dict(), test_edges),
