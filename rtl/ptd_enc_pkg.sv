@@ -41,6 +41,7 @@ package ptd_enc_pkg;
   localparam int unsigned LOADS_MAX = 8;
   localparam int unsigned DONE_DEPTH = 8;
   localparam int unsigned CONTEXTS = 4;
+  localparam int unsigned PREP_DEPTH = 2;
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
 
   typedef logic [SLOT_W-1:0] slot_t;

@@ -34,10 +34,12 @@ module ptd_encoder
   par_addr_t [SLOTS-1:0] slot_par_base;
   logic      [SLOTS-1:0] slot_words;
   logic      [SLOTS-1:0] slot_skipped;
+  logic      [SLOTS-1:0] slot_prepped;
 
   ptr_t                  tail;
   ptr_t                  issue_ptr;
   ptr_t                  loaded_ptr;
+  ptr_t                  prep_ptr;
   ptr_t                  code_ptr;
   ptr_t                  coded_ptr;
   ptr_t                  setup_ptr;
@@ -46,6 +48,10 @@ module ptd_encoder
   logic                  accept;
 
   enc_job_t              issue_job;
+  // The set-up reads only the status, mode, K, f1 and f2 of its job
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_job_t              prep_job;
+  /* verilator lint_on UNUSEDSIGNAL */
   enc_job_t              code_job;
   enc_job_t              setup_job;
   enc_job_t              rate_job;
@@ -55,6 +61,7 @@ module ptd_encoder
   assign accept       = job_in.valid && job_in.ready;
 
   assign issue_job    = slot[issue_ptr[SLOT_W-1:0]];
+  assign prep_job     = slot[prep_ptr[SLOT_W-1:0]];
   assign code_job     = slot[code_ptr[SLOT_W-1:0]];
   assign setup_job    = slot[setup_ptr[SLOT_W-1:0]];
   assign rate_job     = slot[rate_ptr[SLOT_W-1:0]];
@@ -73,11 +80,11 @@ module ptd_encoder
   logic             release_valid;
   in_rows_t         release_rows;
 
-  logic             prep_start;
-  logic             prep_done;
-  logic             prep_running;
-  logic             prep_valid;
-  ptr_t             prep_ptr;
+  logic             prep_wanted;
+  logic             prep_ready;
+  logic             prep_take;
+  logic             prep_out_valid;
+  logic             prep_pop;
 
   logic             code_ready;
   logic             code_start;
@@ -158,6 +165,7 @@ module ptd_encoder
       tail       <= '0;
       issue_ptr  <= '0;
       loaded_ptr <= '0;
+      prep_ptr   <= '0;
       code_ptr   <= '0;
       coded_ptr  <= '0;
       setup_ptr  <= '0;
@@ -171,6 +179,7 @@ module ptd_encoder
       if (accept) tail <= tail + 1'b1;
       if (issue_take) issue_ptr <= issue_ptr + 1'b1;
       if (loaded) loaded_ptr <= loaded_ptr + 1'b1;
+      if (prep_take) prep_ptr <= prep_ptr + 1'b1;
       if (code_start || code_skip) code_ptr <= code_ptr + 1'b1;
       if (code_start) lanes_rows <= slot_in_rows[code_ptr[SLOT_W-1:0]];
       if (coded_leave) coded_ptr <= coded_ptr + 1'b1;
@@ -204,6 +213,7 @@ module ptd_encoder
       slot[loaded_ptr[SLOT_W-1:0]].status    <= ST_DMA_ERR;
       slot[loaded_ptr[SLOT_W-1:0]].err_field <= dma_detail(XFER_ENC_IN, loaded_resp);
     end
+    if (prep_take) slot_prepped[prep_ptr[SLOT_W-1:0]] <= prep_wanted;
     if (code_start) begin
       slot_sys_base[code_ptr[SLOT_W-1:0]] <= sys_alloc;
       slot_par_base[code_ptr[SLOT_W-1:0]] <= par_alloc;
@@ -295,57 +305,29 @@ module ptd_encoder
   );
 
   // ===========================================================================
-  // Lane set-up for the next job to encode
+  // Lane set-up ahead of the encode stage
   // ===========================================================================
-  k_t   [ENC_LANES-1:0] pi_start;
-  k_t   [ENC_LANES-1:0] step_start;
-  k_t                   step_delta;
-  logic                 code_needs_prep;
+  // Every job passes this pointer in ring order, and only a QPP job that is
+  // still OK takes a set-up. A job that fails later gives its set-up back
+  // when it is skipped.
+  k_t [ENC_LANES-1:0] pi_start;
+  k_t [ENC_LANES-1:0] step_start;
+  k_t                 step_delta;
 
-  assign code_needs_prep = code_ptr != tail && code_job.status == ST_OK
-                        && code_job.ilv_mode == ILV_QPP;
-  assign prep_start = code_needs_prep && !prep_running && !(prep_valid && prep_ptr == code_ptr);
-
-  // The set-up belongs to the job at the encode pointer only. It is dropped
-  // when that job leaves, also while it is still running, because the
-  // pointer compare alone cannot tell a job from the one 32 jobs later.
-  logic prep_current;
-  logic code_leave;
-
-  assign code_leave = code_start || code_skip;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prep_running <= 1'b0;
-      prep_current <= 1'b0;
-      prep_valid   <= 1'b0;
-      prep_ptr     <= '0;
-    end else begin
-      if (prep_start) begin
-        prep_running <= 1'b1;
-        prep_current <= 1'b1;
-        prep_valid   <= 1'b0;
-        prep_ptr     <= code_ptr;
-      end
-      if (prep_done) begin
-        prep_running <= 1'b0;
-        prep_valid   <= prep_current && !code_leave;
-      end
-      if (code_leave) begin
-        prep_current <= 1'b0;
-        prep_valid   <= 1'b0;
-      end
-    end
-  end
+  assign prep_wanted = prep_job.status == ST_OK && prep_job.ilv_mode == ILV_QPP;
+  assign prep_take   = prep_ptr != tail && (!prep_wanted || prep_ready);
+  assign prep_pop    = (code_start || code_skip) && slot_prepped[code_ptr[SLOT_W-1:0]];
 
   ptd_enc_prep u_prep (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (prep_start),
-      .k         (code_job.k),
-      .f1        (code_job.f1),
-      .f2        (code_job.f2),
-      .done      (prep_done),
+      .in_valid  (prep_ptr != tail && prep_wanted),
+      .in_ready  (prep_ready),
+      .k         (prep_job.k),
+      .f1        (prep_job.f1),
+      .f2        (prep_job.f2),
+      .out_valid (prep_out_valid),
+      .out_pop   (prep_pop),
       .pi_start  (pi_start),
       .step_start(step_start),
       .step_delta(step_delta)
@@ -365,10 +347,10 @@ module ptd_encoder
       code_ok_q  <= 1'b0;
       code_qpp_q <= 1'b0;
     end else begin
-      code_ready <= code_ptr != loaded_ptr && !code_start && !code_skip
+      code_ready <= code_ptr != loaded_ptr && code_ptr != prep_ptr && !code_start && !code_skip
+                 && (!slot_prepped[code_ptr[SLOT_W-1:0]] || prep_out_valid)
                  && (code_job.status != ST_OK
-                     || ((code_job.ilv_mode == ILV_TABLE || (prep_valid && prep_ptr == code_ptr))
-                         && sys_free >= code_sys_words && par_free >= code_par_words));
+                     || (sys_free >= code_sys_words && par_free >= code_par_words));
       code_ok_q <= code_job.status == ST_OK;
       code_qpp_q <= code_job.ilv_mode == ILV_QPP;
     end

@@ -23,6 +23,7 @@ module ptd_encoder_chk
     input logic [PTR_W-1:0] tail,
     input logic [PTR_W-1:0] issue_ptr,
     input logic [PTR_W-1:0] loaded_ptr,
+    input logic [PTR_W-1:0] prep_ptr,
     input logic [PTR_W-1:0] code_ptr,
     input logic [PTR_W-1:0] coded_ptr,
     input logic [PTR_W-1:0] setup_ptr,
@@ -38,6 +39,13 @@ module ptd_encoder_chk
     input logic                              code_start,
     input sys_count_t                        code_sys_words,
     input par_count_t                        code_par_words,
+    input logic       [           SLOTS-1:0] slot_prepped,
+    input logic                              prep_pop,
+    input logic                              prep_out_valid,
+    input logic       [$clog2(PREP_DEPTH):0] prep_count,
+    input logic                              prep_lane_busy,
+    input logic                              prep_power_busy,
+    input logic                              prep_power_held,
     input logic                              lanes_idle,
     input logic                              lanes_finishing,
     input logic                              code_qpp,
@@ -142,6 +150,7 @@ module ptd_encoder_chk
   logic [PTR_W-1:0] queued;
   logic [PTR_W-1:0] issued;
   logic [PTR_W-1:0] loaded;
+  logic [PTR_W-1:0] prepped;
   logic [PTR_W-1:0] started;
   logic [PTR_W-1:0] coded;
   logic [PTR_W-1:0] setup;
@@ -150,6 +159,7 @@ module ptd_encoder_chk
   assign queued  = tail - head;
   assign issued  = issue_ptr - head;
   assign loaded  = loaded_ptr - head;
+  assign prepped = prep_ptr - head;
   assign started = code_ptr - head;
   assign coded   = coded_ptr - head;
   assign setup   = setup_ptr - head;
@@ -163,6 +173,10 @@ module ptd_encoder_chk
   assert property (rated <= coded && coded <= started && started <= loaded && loaded <= issued
                    && issued <= queued)
   else $error("FAIL: stage pointers out of order");
+
+  prep_order :
+  assert property (started <= prepped && prepped <= queued)
+  else $error("FAIL: lane set-up pointer outside the encode and tail pointers");
 
   setup_window :
   assert property (rated <= setup && setup <= queued && setup - rated <= PTR_W'(2))
@@ -193,6 +207,45 @@ module ptd_encoder_chk
   // ===========================================================================
   // Lane set-up of the started job
   // ===========================================================================
+  // Set-ups are held for exactly the prepared jobs between the encode and
+  // set-up pointers, so the oldest one belongs to the job at the encode pointer
+  logic [PTR_W-1:0] prepped_jobs;
+  logic [PTR_W-1:0] held_setups;
+
+  always_comb begin
+    prepped_jobs = '0;
+    for (int offset = 0; offset < SLOTS; offset++) begin
+      logic [PTR_W-2:0] position;
+      position = code_ptr[PTR_W-2:0] + (PTR_W - 1)'(offset);
+      if (PTR_W'(offset) < prepped - started && slot_prepped[position]) begin
+        prepped_jobs = prepped_jobs + 1'b1;
+      end
+    end
+    held_setups = PTR_W'(prep_count) + PTR_W'(prep_lane_busy)
+                + PTR_W'(prep_power_busy || prep_power_held);
+  end
+
+  prep_jobs_held :
+  assert property (prepped_jobs == held_setups)
+  else
+    $error(
+        "FAIL: %0d prepared jobs ahead of the encode stage, %0d set-ups held",
+        prepped_jobs,
+        held_setups
+    );
+
+  prep_queue_bound :
+  assert property (prep_count <= ($clog2(PREP_DEPTH) + 1)'(PREP_DEPTH))
+  else $error("FAIL: lane set-up queue overflow");
+
+  prep_queue_nonempty :
+  assert property (prep_pop |-> prep_out_valid)
+  else $error("FAIL: lane set-up taken from an empty queue");
+
+  prep_power_one :
+  assert property (!(prep_power_busy && prep_power_held))
+  else $error("FAIL: lane set-up doubling stage busy and held at once");
+
   // pi(i) = f1 i + f2 i^2, step(i) = pi(i + 16) - pi(i), delta = 512 f2, mod K
   logic setup_own;
 
@@ -352,6 +405,7 @@ bind ptd_encoder ptd_encoder_chk #(
     .tail            (tail),
     .issue_ptr       (issue_ptr),
     .loaded_ptr      (loaded_ptr),
+    .prep_ptr        (prep_ptr),
     .code_ptr        (code_ptr),
     .coded_ptr       (coded_ptr),
     .setup_ptr       (setup_ptr),
@@ -365,6 +419,13 @@ bind ptd_encoder ptd_encoder_chk #(
     .code_start      (code_start),
     .code_sys_words  (code_sys_words),
     .code_par_words  (code_par_words),
+    .slot_prepped    (slot_prepped),
+    .prep_pop        (prep_pop),
+    .prep_out_valid  (prep_out_valid),
+    .prep_count      (u_prep.count),
+    .prep_lane_busy  (u_prep.lane_busy),
+    .prep_power_busy (u_prep.power_busy),
+    .prep_power_held (u_prep.power_held),
     .lanes_idle      (lanes_idle),
     .lanes_finishing (lanes_finishing),
     .code_qpp        (code_qpp_q),

@@ -57,6 +57,8 @@ ENC_TESTS := \
 	perf:108:+rate_min=16 \
 	perf095:109:+rate_min=16 \
 	perf504:110:+rate_min=16 \
+	perf096:120:+rate_min=16 \
+	perf128:121:+rate_min=16 \
 	fast504:111:+rate_min=16
 
 ENC_VFLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
