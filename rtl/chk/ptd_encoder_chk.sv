@@ -23,6 +23,7 @@ module ptd_encoder_chk
     input logic [PTR_W-1:0] tail,
     input logic [PTR_W-1:0] issue_ptr,
     input logic [PTR_W-1:0] loaded_ptr,
+    input logic [PTR_W-1:0] prep_ptr,
     input logic [PTR_W-1:0] code_ptr,
     input logic [PTR_W-1:0] coded_ptr,
     input logic [PTR_W-1:0] setup_ptr,
@@ -38,9 +39,23 @@ module ptd_encoder_chk
     input logic                              code_start,
     input sys_count_t                        code_sys_words,
     input par_count_t                        code_par_words,
+    input logic       [           SLOTS-1:0] slot_prepped,
+    input logic                              prep_pop,
+    input logic                              prep_out_valid,
+    input logic       [$clog2(PREP_DEPTH):0] prep_count,
+    input logic                              prep_lane_busy,
+    input logic                              prep_power_busy,
+    input logic                              prep_power_held,
     input logic                              lanes_idle,
     input logic                              lanes_finishing,
     input logic                              code_qpp,
+    input logic                              code_job_qpp,
+    input k_t                                code_k,
+    input k_t                                code_f1,
+    input k_t                                code_f2,
+    input k_t         [       ENC_LANES-1:0] pi_start,
+    input k_t         [       ENC_LANES-1:0] step_start,
+    input k_t                                step_delta,
     input logic       [                 2:0] sys_closed,
     input logic       [                 2:0] par_closed,
     input logic       [                 2:0] sys_queue_count,
@@ -135,6 +150,7 @@ module ptd_encoder_chk
   logic [PTR_W-1:0] queued;
   logic [PTR_W-1:0] issued;
   logic [PTR_W-1:0] loaded;
+  logic [PTR_W-1:0] prepped;
   logic [PTR_W-1:0] started;
   logic [PTR_W-1:0] coded;
   logic [PTR_W-1:0] setup;
@@ -143,6 +159,7 @@ module ptd_encoder_chk
   assign queued  = tail - head;
   assign issued  = issue_ptr - head;
   assign loaded  = loaded_ptr - head;
+  assign prepped = prep_ptr - head;
   assign started = code_ptr - head;
   assign coded   = coded_ptr - head;
   assign setup   = setup_ptr - head;
@@ -156,6 +173,10 @@ module ptd_encoder_chk
   assert property (rated <= coded && coded <= started && started <= loaded && loaded <= issued
                    && issued <= queued)
   else $error("FAIL: stage pointers out of order");
+
+  prep_order :
+  assert property (started <= prepped && prepped <= queued)
+  else $error("FAIL: lane set-up pointer outside the encode and tail pointers");
 
   setup_window :
   assert property (rated <= setup && setup <= queued && setup - rated <= PTR_W'(2))
@@ -182,6 +203,86 @@ module ptd_encoder_chk
   chained_qpp_only :
   assert property (code_start && !lanes_idle |-> lanes_finishing && code_qpp)
   else $error("FAIL: job started in busy lanes");
+
+  // ===========================================================================
+  // Lane set-up of the started job
+  // ===========================================================================
+  // Set-ups are held for exactly the prepared jobs between the encode and
+  // set-up pointers, so the oldest one belongs to the job at the encode pointer
+  logic [PTR_W-1:0] prepped_jobs;
+  logic [PTR_W-1:0] held_setups;
+
+  always_comb begin
+    prepped_jobs = '0;
+    for (int offset = 0; offset < SLOTS; offset++) begin
+      logic [PTR_W-2:0] position;
+      position = code_ptr[PTR_W-2:0] + (PTR_W - 1)'(offset);
+      if (PTR_W'(offset) < prepped - started && slot_prepped[position]) begin
+        prepped_jobs = prepped_jobs + 1'b1;
+      end
+    end
+    held_setups = PTR_W'(prep_count) + PTR_W'(prep_lane_busy)
+                + PTR_W'(prep_power_busy || prep_power_held);
+  end
+
+  prep_jobs_held :
+  assert property (prepped_jobs == held_setups)
+  else
+    $error(
+        "FAIL: %0d prepared jobs ahead of the encode stage, %0d set-ups held",
+        prepped_jobs,
+        held_setups
+    );
+
+  prep_queue_bound :
+  assert property (prep_count <= ($clog2(PREP_DEPTH) + 1)'(PREP_DEPTH))
+  else $error("FAIL: lane set-up queue overflow");
+
+  prep_queue_nonempty :
+  assert property (prep_pop |-> prep_out_valid)
+  else $error("FAIL: lane set-up taken from an empty queue");
+
+  prep_power_one :
+  assert property (!(prep_power_busy && prep_power_held))
+  else $error("FAIL: lane set-up doubling stage busy and held at once");
+
+  // pi(i) = f1 i + f2 i^2, step(i) = pi(i + 16) - pi(i), delta = 512 f2, mod K
+  logic setup_own;
+
+  always_comb begin
+    longint unsigned modulus;
+    longint unsigned f1;
+    longint unsigned f2;
+    longint unsigned span;
+    setup_own = 1'b1;
+    modulus   = (code_k == '0) ? 64'd1 : 64'(code_k);
+    f1        = 64'(code_f1);
+    f2        = 64'(code_f2);
+    span      = 64'(ENC_LANES);
+    for (int lane = 0; lane < ENC_LANES; lane++) begin
+      longint unsigned index;
+      longint unsigned pi_value;
+      longint unsigned step_value;
+      index      = 64'(lane);
+      pi_value   = (f1 * index + f2 * index * index) % modulus;
+      step_value = (f1 * span + f2 * (2 * span * index + span * span)) % modulus;
+      if (64'(pi_start[lane]) != pi_value || 64'(step_start[lane]) != step_value) begin
+        setup_own = 1'b0;
+      end
+    end
+    if (64'(step_delta) != (f2 * 2 * span * span) % modulus) setup_own = 1'b0;
+  end
+
+  qpp_setup_own_job :
+  assert property (code_start && code_job_qpp |-> setup_own)
+  else
+    $error(
+        "FAIL: QPP job started with the lane set-up of another job (K %0d f1 %0d f2 %0d pi(1) %0d)",
+        code_k,
+        code_f1,
+        code_f2,
+        pi_start[1]
+    );
 
   closes_bound :
   assert property (sys_closed <= 3'd4 && par_closed <= 3'd4)
@@ -304,6 +405,7 @@ bind ptd_encoder ptd_encoder_chk #(
     .tail            (tail),
     .issue_ptr       (issue_ptr),
     .loaded_ptr      (loaded_ptr),
+    .prep_ptr        (prep_ptr),
     .code_ptr        (code_ptr),
     .coded_ptr       (coded_ptr),
     .setup_ptr       (setup_ptr),
@@ -317,9 +419,23 @@ bind ptd_encoder ptd_encoder_chk #(
     .code_start      (code_start),
     .code_sys_words  (code_sys_words),
     .code_par_words  (code_par_words),
+    .slot_prepped    (slot_prepped),
+    .prep_pop        (prep_pop),
+    .prep_out_valid  (prep_out_valid),
+    .prep_count      (u_prep.count),
+    .prep_lane_busy  (u_prep.lane_busy),
+    .prep_power_busy (u_prep.power_busy),
+    .prep_power_held (u_prep.power_held),
     .lanes_idle      (lanes_idle),
     .lanes_finishing (lanes_finishing),
     .code_qpp        (code_qpp_q),
+    .code_job_qpp    (code_job.ilv_mode == ILV_QPP),
+    .code_k          (code_job.k),
+    .code_f1         (code_job.f1),
+    .code_f2         (code_job.f2),
+    .pi_start        (pi_start),
+    .step_start      (step_start),
+    .step_delta      (step_delta),
     .sys_closed      (sys_closed),
     .par_closed      (par_closed),
     .sys_queue_count (u_cbuf.u_sys_queue.count),
