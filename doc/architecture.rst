@@ -370,7 +370,9 @@ reads the rows back from the other half, so the decoder and the write-back
 do not meet on a bank. The write-back outcome follows on ``wb_note`` (error
 flag and response) when the last write response has returned, and the loader
 takes no new job before then, so a later job on the same HARQ buffer still
-reads the written-back data. The other half is free again when the note is
+reads the written-back data. The set-up stage sees the same token and holds
+the table read of a later table-mode job until the note, because the load
+stage of the earlier job ends only at its last write response. The other half is free again when the note is
 sent. ``ptd_iter_ctrl`` holds the finished job until the note has arrived and
 then resolves HARQ_STATE. A failed write-back turns the token into DMA_ERR
 with the write-back transfer code, and its hard-decision set is not reserved,
@@ -571,8 +573,13 @@ lanes, which take them only while that job is encoded, and the table beats of
 a job whose input read failed are dropped. An input-read error gives the job
 DMA_ERR and touches no other read.
 
-The QPP lane start values (``ptd_enc_prep``, 28 cycles) are computed for the
-next job to be encoded while the current one runs.
+The QPP lane start values (``ptd_enc_prep``) are computed ahead of the encode
+stage. A set-up pointer walks the job ring in order, and every QPP job that is
+OK when it passes is prepared in a doubling stage (10 cycles) and a lane stage
+(16 cycles) that overlap, so a set-up can finish every 16 cycles. Finished
+set-ups wait in a queue of two, and the encode stage takes the oldest for a
+prepared job. A prepared job that fails later returns its set-up when it is
+skipped.
 
 7.3 Encode
 ----------

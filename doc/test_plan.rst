@@ -37,8 +37,8 @@ Target          Testbench and runs
 ``test-derm``   De-rate-matcher, channel store and output stage, both builds,
                 and the resets under traffic of section 1.5
 ``test-array``  Iteration control and SISO array, twelve runs
-``test-enc``    Encoder and rate matcher, eighteen runs
-``test-agu``    QPP and table address generation, six runs
+``test-enc``    Encoder and rate matcher, twenty-one runs
+``test-agu``    QPP and table address generation, seven runs
 ``test-perm``   Permutation network and extrinsic store, nine runs, both builds
 ``test-jq``     Register file, job queue and descriptor checks, both builds
 ``test-model``  Self-tests of the reference model and case generator
@@ -220,18 +220,15 @@ Runs                                Section  Rule and check
                                              halves and a table-mode combining job on the same
                                              HARQ buffer follows it. The table read of the
                                              later job is requested after the last write
-                                             response of the earlier write-back (known
-                                             failure).
+                                             response of the earlier write-back.
 ``harq_wb_table_k512``              4.4      The same at K = 512 on eight windows and a fixed
                                              150-cycle memory, checked by the manager checker
-                                             and the model (known failure).
+                                             and the model.
 ``aw_wait_w_k40`` and               2.1      A memory that takes a write address only after a
 ``aw_wait_w_k40_min``                        W beat of its burst, with WREADY always high. One
-                                             K = 40 job completes OK with the model's bytes
-                                             (known failure).
+                                             K = 40 job completes OK with the model's bytes.
 ``aw_wait_w_mix`` and               2.1      The same memory under ``stream_mix`` and under
-``aw_wait_w_throughput``                     ``throughput`` with its rate target (known
-                                             failures).
+``aw_wait_w_throughput``                     ``throughput`` with its rate target.
 ``cpl_after_data`` and              11, 12   Forty-eight random decode and encode jobs run
 ``cpl_after_data_min``                       with write responses after 1 to 500 cycles. Every
                                              record write is requested after the write
