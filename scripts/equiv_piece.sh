@@ -171,6 +171,13 @@ echo "equiv: reset $reset, $EQUIV_RESET low for $EQUIV_RESET_CYCLES cycle(s), cy
 
 result=PASS
 [ $induct = PASS ] && [ $reset = PASS ] || result=FAIL
-echo "equiv: $piece $tree $ref $result (induction $induct, $cells cells, $induct_figures;" \
-  "reset $reset, depth $EQUIV_RESET_DEPTH, $reset_figures)" | tee "$build/summary.txt"
+figures="(induction $induct, $cells cells, $induct_figures; reset $reset, depth $EQUIV_RESET_DEPTH, $reset_figures)"
+echo "equiv: $piece $tree $ref $result $figures" | tee "$build/summary.txt"
+
+# Proof kept with the layout of that tree, where the layout table reads it
+kept=syn/signoff/$piece
+if [ $result = PASS ] && [ "$(cat "$kept/tree.txt" 2> /dev/null)" = "$tree" ]; then
+  echo "equiv: $piece $tree $(git rev-parse "$ref^{commit}") PASS $figures" > "$kept/equiv.txt"
+  echo "equiv: kept in $kept/equiv.txt"
+fi
 [ $result = PASS ]

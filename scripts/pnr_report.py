@@ -2,7 +2,9 @@
 # =============================================================================
 # pnr_report.py : routed nets, DRC and slack of each laid-out unit
 # =============================================================================
+import argparse
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -79,18 +81,106 @@ def read_tree(path):
     return lines[0]
 
 
+# =============================================================================
+# Tree of each row against the release
+# =============================================================================
+ROOT = Path(__file__).resolve().parent.parent
+EQUIV_LINE = re.compile(r"equiv: (\S+) ([0-9a-f]{7,40}) ([0-9a-f]{40}) PASS \(.*\)$")
+
+
+def git(*args):
+    result = subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True,
+                            check=False)
+    if result.returncode > 1:
+        raise ValueError(f"git {' '.join(args)}: {result.stderr.strip()}")
+    return result
+
+
+def commit_of(name):
+    result = git("rev-parse", "--verify", "--quiet", f"{name}^{{commit}}")
+    if result.returncode:
+        raise ValueError(f"no commit {name}")
+    return result.stdout.strip()
+
+
+# The logic files are those the flow reads for the piece: the RTL file list,
+# the macro RAM wrappers, the piece's own wrapper, the cut, the flop map and
+# config.mk. The other wrappers are read as well but elaborate other tops.
+# The layout files add the constraints, the macro placement and the sign-off
+# script.
+def piece_files(piece, *trees):
+    logic = {"rtl/ptd_default.f", "rtl/asap7", f"syn/{piece}.sv", "syn/cut.tcl",
+             "syn/dff_map.v", "syn/config.mk"}
+    for tree in trees:
+        listed = git("show", f"{tree}:rtl/ptd_default.f")
+        if listed.returncode:
+            raise ValueError(f"no rtl/ptd_default.f in {tree}")
+        logic.update(line.strip() for line in listed.stdout.splitlines() if line.strip())
+    layout = {"syn/constraint.sdc", f"syn/{piece}_macros.tcl", "syn/signoff.tcl"}
+    return sorted(logic), sorted(layout)
+
+
+def changed_files(old, new, files):
+    result = git("diff", "--name-only", old, new, "--", *files)
+    return result.stdout.split()
+
+
+def read_equiv(path, piece, tree):
+    if not path.is_file():
+        return None
+    lines = path.read_text().splitlines()
+    match = EQUIV_LINE.match(lines[-1]) if len(lines) == 1 else None
+    if not match or match.group(1) != piece:
+        raise ValueError(f"{path}: unparsed proof line")
+    if not commit_of(tree).startswith(commit_of(match.group(2))):
+        raise ValueError(f"{path}: proof of tree {match.group(2)}, layout of {tree}")
+    return match.group(3)
+
+
+# A row passes on the release tree itself, on a tree without a change in the
+# files of its piece, or on a proof from reset (equiv.txt, kept by
+# scripts/equiv_piece.sh) of its tree against a proof tree whose logic files
+# match the release, when its layout files match the release as well.
+# Returns the note of the tree column and the reason of a failure.
+def judge_tree(piece, tree, release, equiv_path):
+    if tree.endswith("-modified"):
+        return "", f"tree {tree} was not a commit"
+    tree_commit = commit_of(tree)
+    if tree_commit == release:
+        return "", None
+    logic, layout = piece_files(piece, tree_commit, release)
+    changed = changed_files(tree_commit, release, logic + layout)
+    if not changed:
+        return "same", None
+    proof = read_equiv(equiv_path, piece, tree)
+    if proof is None:
+        return "", f"tree {tree} is not the release, changed {' '.join(changed[:4])}" + \
+            (" ..." if len(changed) > 4 else "") + ", no proof from reset"
+    layout_changed = changed_files(tree_commit, release, layout)
+    logic_changed = changed_files(proof, release, piece_files(piece, proof, release)[0])
+    if layout_changed or logic_changed:
+        return "", f"tree {tree} proven against {proof[:7]}, changed since " + \
+            " ".join((layout_changed + logic_changed)[:4])
+    return f"eq {proof[:7]}", None
+
+
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py SIGNOFF_DIR UNIT...")
-    kept = Path(sys.argv[1])
+    parser = argparse.ArgumentParser(description="layout table of the kept reports")
+    parser.add_argument("--release", default="HEAD")
+    parser.add_argument("kept")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    kept = Path(args.kept)
+    release = commit_of(args.release)
     failed = False
 
     # Table
     heading = ["unit", "cells", "nets", "routed", "drc"]
     heading += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
     heading += ["tree", "h:mm", "peak GB"]
+    print(f"release {release[:7]}")
     print(f"{heading[0]:<24}" + "".join(f"{h:>10}" for h in heading[1:]))
-    for unit in sys.argv[2:]:
+    for unit in args.units:
         reports = kept / unit
         if not reports.is_dir():
             print(f"{unit:<24}  FAIL no kept reports")
@@ -102,6 +192,7 @@ def main():
             drc = read_drc(reports / "5_route_drc.rpt")
             seconds, peak_kb = read_steps(reports / "steps.txt")
             tree = read_tree(reports / "tree.txt")
+            note, tree_fault = judge_tree(unit, tree, release, reports / "equiv.txt")
         except (OSError, ValueError) as error:
             print(f"{unit:<24}  FAIL {error}")
             failed = True
@@ -110,10 +201,20 @@ def main():
         figures += [f"{slack[(check, corner)]:.1f}" for corner in CORNERS
                     for check in ("setup", "hold")]
         figures += [tree, f"{seconds // 3600}:{seconds // 60 % 60:02d}", f"{peak_kb / 1048576:.1f}"]
-        passed = routed == nets and drc == 0 and min(slack.values()) >= 0.0
-        failed |= not passed
+
+        # Reasons
+        faults = []
+        if routed != nets:
+            faults.append(f"{nets - routed} nets unrouted")
+        if drc:
+            faults.append(f"{drc} DRC violations")
+        faults += [f"{check} {corner} {value:.1f} ps" for (check, corner), value in slack.items()
+                   if value < 0.0]
+        if tree_fault:
+            faults.append(tree_fault)
+        failed |= bool(faults)
         print(f"{unit:<24}" + "".join(f"{str(f):>10}" for f in figures[1:]) +
-              ("  pass" if passed else "  FAIL"))
+              (f"  FAIL {'; '.join(faults)}" if faults else f"  pass {note}".rstrip()))
     sys.exit(1 if failed else 0)
 
 

@@ -44,16 +44,22 @@ pnr:
 	$(FLOW) run RUN_SCRIPT=$(abspath signoff.tcl) RUN_LOG_NAME_STEM=signoff
 	test -s $(SIGNOFF_RPT)
 
-# A unit that stops early leaves its reports missing, so the table fails
+# Every unit is laid out even after a failure, and the target fails at the
+# end with the names of the units whose layout or table row failed
 pnr-all:
-	-for unit in $(PNR_UNITS); do \
-	  $(MAKE) pnr keep DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit); \
-	done
-	$(MAKE) pnr-report
+	@failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr keep DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit) || \
+	    failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) pnr-report || failed="$$failed pnr-report"; \
+	if [ -n "$$failed" ]; then echo "pnr-all: failed:$$failed"; exit 1; fi
 
-# Table of the kept layouts, which fails on a unit without reports
+# Table of the kept layouts against a release tree (RELEASE=HEAD when not
+# given), which fails on a unit without reports or kept from another tree
+RELEASE ?= HEAD
 pnr-report:
-	../scripts/pnr_report.py signoff $(PNR_UNITS)
+	../scripts/pnr_report.py --release $(RELEASE) signoff $(PNR_UNITS)
 
 # The sign-off reports of a finished layout are copied into the repository,
 # with the step times of the flow and the commit the layout was taken from,
