@@ -1,8 +1,8 @@
 // =============================================================================
-// ptd_agu_core_flat.sv : ptd_agu without its table RAM, for layout
+// ptd_agu_body_flat.sv : ptd_agu without its table RAM, for layout
 // =============================================================================
 
-module ptd_agu_core_flat
+module ptd_agu_body_flat
   import ptd_pkg::*;
 (
     input logic clk,
@@ -84,9 +84,7 @@ module ptd_agu_core_flat
   assign addr_geom_bank_start = addr.geom_bank_start;
   assign addr.ready = addr_ready;
 
-  ptd_agu #(
-      .TABLE_EN(1'b0)
-  ) u_agu (
+  ptd_agu u_agu (
       .clk(clk),
       .rst_n(rst_n),
       .job_in(job_in.dst),
