@@ -66,6 +66,14 @@ export SYNTH_CANONICALIZE_TCL = $(PTD_ROOT)/syn/cut.tcl
 endif
 
 # =============================================================================
+# Clock-tree synthesis
+# =============================================================================
+# Timing repair of this stage runs in the hook, after the virtual clock of
+# the port delays has taken the insertion delay of the built tree
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PTD_ROOT)/syn/cts_latency.tcl
+
+# =============================================================================
 # Floorplan
 # =============================================================================
 export CORE_UTILIZATION ?= 40

@@ -1,157 +1,164 @@
 # =============================================================================
-# constraint.sdc : 450 MHz clock and port delays
+# constraint.sdc : 450 MHz clock and port budgets
 # =============================================================================
-set clk_period  2222
-set clk_latency 300
-set clk_port    [get_ports clk]
+set clk_period 2222
+set clk_port   [get_ports clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Port delays are taken from a virtual clock that carries the insertion delay
-# of a unit's clock tree, because the unit on the other side of each port
-# launches and captures behind a tree of the same depth. Without it every flop
-# loaded straight from a port fails hold by the depth of its own tree. The
-# core clock has the same ideal latency until the tree is built.
+# =============================================================================
+# Virtual clock
+# =============================================================================
+# Port delays are taken from a virtual clock, because the piece on the other
+# side of each port launches and captures behind a tree of its own. Both
+# clocks carry the same ideal latency until the tree is built. After clock-tree
+# synthesis syn/cts_latency.tcl gives the virtual clock the mean clock arrival
+# of this piece as source latency, the only latency a virtual clock keeps once
+# the flow marks the clocks propagated.
 create_clock -name io_clock -period $clk_period
+set_clock_latency 300 [get_clocks {core_clock io_clock}]
 
-# A piece listed here carries the insertion delay measured on its own tree,
-# the mean clock arrival over its flops after clock-tree synthesis at WC, or
-# where its flops spread widely a value in that range at which the port paths
-# pass setup and hold on the same parasitics. Its
-# virtual clock takes it as source latency, because the flow marks every clock
-# propagated after clock-tree synthesis and a virtual clock then keeps only its
-# source latency. The other pieces keep the ideal latency, so their ports lose
-# it from clock-tree synthesis on.
-#   ptd_derm_body_flat  220 ps over 2,997 flops (208 to 226 ps) on the 95 um
-#                       die of 30 % utilization, on global-routing parasitics.
-#                       Its row queue is loaded from ports of the expander
-#                       piece, and without the latency hold repair ran out of
-#                       buffers there. The 330 ps measured at 15 % left 987
-#                       endpoints failing hold by up to 27 ps on this die.
-#   ptd_llr_store_flat  660 ps on the 393 um die of 30 % utilization, on
-#                       placement parasitics after clock-tree synthesis. The
-#                       tree reaches its 199 flops at 675 to 790 ps (mean
-#                       711) and its 16 macros at 654 to 683 ps. The tail
-#                       outputs fail hold at the fast corner above 620 ps,
-#                       more of them the higher it is (91 by up to 66.7 ps
-#                       at the flop mean), so the value lies near the low
-#                       end of the tree. Before repair, 28 of those outputs
-#                       failed hold by up to 16.2 ps. After repair (40
-#                       buffers) setup passes by 62.1 ps and hold by 0.2 ps.
-#   ptd_array_glue_flat 390 ps over 4,573 flops (365 to 418 ps) and 382 ps
-#                       over its 16 macros on the 148 um die, on placement
-#                       parasitics after clock-tree synthesis. Without it,
-#                       5,265 endpoints failed hold by up to 258 ps and hold
-#                       repair stopped at its buffer limit. With it, none
-#                       failed setup or hold on the same parasitics.
-#   ptd_agu_table_flat  650 ps on the 292 um die with its macros placed by
-#                       script, on placement parasitics after clock-tree
-#                       synthesis. The tree reaches its 7,006 flops at 607
-#                       to 896 ps (mean 660) and its 96 macros at 556 to
-#                       728 ps (mean 650). The 208 lane read flops above the
-#                       macros take the late end, from 760 ps. Setup passes
-#                       from 560 to 680 ps (+162.6 ps at 650), and the worst
-#                       port hold path is least between 640 and 660 ps.
-#                       Before repair at 650 ps, 81 endpoints fail hold: 22
-#                       load outputs by up to 50.5 ps, 2 read_beat inputs by
-#                       up to 43.8 ps, 52 macro write inputs by up to
-#                       32.5 ps and 5 flops by up to 2.9 ps. These figures
-#                       are from the placement made at 600 ps.
-#   ptd_job_queue_flat  400 ps on the 147 um die, on placement parasitics after
-#                       clock-tree synthesis. The tree reaches its 7,263 flops
-#                       at 410 to 459 ps (mean 432) and its 14 macros at 307
-#                       to 378 ps. Setup and hold both pass from 300 to 400 ps
-#                       (+157.7 and +37.2 ps at 400). Without it, 1,565
-#                       endpoints failed hold by up to 296 ps.
-#   ptd_dma_wr_clients_flat
-#                       340 ps over 3,392 flops (326 to 358 ps) and 321 ps
-#                       over its 14 macros on the 116 um die, on placement
-#                       parasitics after clock-tree synthesis. Without it,
-#                       3,147 endpoints failed hold by up to 204 ps and hold
-#                       repair stopped at its buffer limit. With it, 191
-#                       failed hold by up to 12 ps before repair.
-#   ptd_ext_banks_flat, ptd_ext_sets_flat
-#                       600 ps, taken over from the whole store before it
-#                       was split and not yet measured on either piece. On
-#                       the store's 290 um die of 38 % utilization, on
-#                       placement parasitics after clock-tree synthesis with
-#                       one leaf buffer per macro, the tree reached its 3,944
-#                       flops at 583 to 723 ps (mean 613) and its 176 macros
-#                       at 536 to 725 ps, and setup passed from 500 to 700 ps.
-#   ptd_derm_expand_flat
-#                       240 ps over 1,170 flops (226 to 252 ps) on the 89 um
-#                       die, on placement parasitics after clock-tree
-#                       synthesis. Without it, 325 endpoints failed hold by up
-#                       to 103 ps. Setup and hold both pass from 200 to 300 ps
-#                       (+236.3 and +51.2 ps at 240).
-#   ptd_derm_wb_flat    250 ps over 2,768 flops (235 to 261 ps) on the 92 um
-#                       die, measured the same way. Without it, 695 endpoints
-#                       failed hold by up to 114 ps. Setup and hold both pass
-#                       from 200 to 300 ps (+202.4 and +38.0 ps at 250).
-#   ptd_enc_core_flat   225 ps over 1,749 flops (212 to 243 ps) on the 78 um
-#                       die, measured the same way. Without it, 1,052
-#                       endpoints failed hold by up to 103 ps. Setup and hold
-#                       both pass from 200 to 280 ps (+518.3 and +28.1 ps at
-#                       225).
-#   ptd_dma_body_flat   300 ps over 4,536 flops (283 to 311 ps) on the 113 um
-#                       die, measured the same way. Without it, 858 endpoints
-#                       failed hold by up to 161 ps. Setup and hold both pass
-#                       from 300 to 350 ps (+383.0 and +23.5 ps at 300).
-#   ptd_enc_seen        250 ps over 3,073 flops (238 to 256 ps) on the 91 um
-#                       die, measured the same way. Without it, 8 endpoints
-#                       failed hold by up to 29 ps. Setup and hold both pass
-#                       from 200 to 300 ps (+480.6 and +64.6 ps at 250).
-#   ptd_enc_output_flat 370 ps over 4,056 flops (356 to 390 ps) and 365 ps
-#                       over its 11 macros on the 134 um die, measured the same
-#                       way. Without it, 1,810 endpoints failed hold by up to
-#                       243 ps. From 300 to 400 ps setup passes (+380.4 ps at
-#                       350) and the same 39 internal endpoints fail hold by up
-#                       to 16 ps, left to hold repair.
-#   ptd_dma_rd_clients_flat
-#                       450 ps on the 166 um die, measured the same way. The
-#                       tree reaches its 7,110 flops at 456 to 505 ps (mean
-#                       478) and its 20 macros at 399 to 534 ps. Without it,
-#                       4,164 endpoints failed hold by up to 426 ps. From 350
-#                       to 550 ps setup passes (+481.0 ps) and the worst hold
-#                       path is an internal one of -88.6 ps. At 450 ps the
-#                       fewest endpoints fail hold (27), left to hold repair.
-#   ptd_encoder_body_flat
-#                       400 ps on the 160 um die, measured the same way. The
-#                       tree reaches its 6,561 flops at 413 to 479 ps (mean
-#                       433) and its 20 macros at 349 to 437 ps. Without it,
-#                       22 endpoints failed setup by up to 106 ps and 6,529
-#                       failed hold by up to 332 ps. Setup and hold both pass
-#                       from 350 to 400 ps (+294.3 and +48.0 ps at 400).
-set piece_latency {
-  ptd_derm_body_flat      220
-  ptd_llr_store_flat      660
-  ptd_array_glue_flat     390
-  ptd_agu_table_flat      650
-  ptd_job_queue_flat      400
-  ptd_dma_wr_clients_flat 340
-  ptd_ext_banks_flat      600
-  ptd_ext_sets_flat       600
-  ptd_derm_expand_flat    240
-  ptd_derm_wb_flat        250
-  ptd_enc_core_flat       225
-  ptd_dma_body_flat       300
-  ptd_enc_seen            250
-  ptd_enc_output_flat     370
-  ptd_dma_rd_clients_flat 450
-  ptd_encoder_body_flat   400
-}
-set piece [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
-if { [dict exists $piece_latency $piece] } {
-  set clk_latency [dict get $piece_latency $piece]
-  set_clock_latency $clk_latency [get_clocks core_clock]
-  set_clock_latency -source $clk_latency [get_clocks io_clock]
-} else {
-  set_clock_latency $clk_latency [get_clocks {core_clock io_clock}]
+# =============================================================================
+# Port budgets
+# =============================================================================
+# Every port has one arrival time at its boundary, a fraction of the period.
+# The sender meets it (output delay = period - arrival) and the receiver
+# starts from it (input delay = arrival), so the two sides of a flop-to-flop
+# boundary, and every piece of a pass-through chain, share one period.
+#
+# A piece finds its pass-through ports from its own netlist. A port that
+# reaches or is reached from the other side of the piece through logic alone
+# arrives at 0.45 on an input and leaves at 0.55 on an output, every other
+# port arrives at 0.55 on an input and leaves at 0.45 on an output. This holds
+# at every boundary except between two pass-through ports, and those chains
+# take the fractions of the table below on both sides.
+set pass_input   0.45
+set pass_output  0.55
+set flop_input   0.55
+set flop_output  0.45
+
+# Reset leaves its synchronizer outside the pieces and takes a quarter period
+set reset_input  0.25
+
+# Chains of pass-through pieces, and pass-through paths longer than the 0.10
+# of the period left by the fractions above. Each boundary of a chain takes
+# the same arrival on both of its sides.
+set chain_arrival {
+  ptd_derm_bytes_flat {
+    avail* 0.20 consume* 0.65
+  }
+  ptd_derm_expand_flat {
+    in_avail* 0.20 harq_avail* 0.20 row_room* 0.20 combine* 0.20
+    in_consume* 0.65 harq_consume* 0.65 chunk_ready* 0.65
+  }
+  ptd_derm_wb_flat {
+    chunk_valid* 0.30 chunk_region* 0.30 chunk_slot* 0.30 chunk_upper* 0.30 chunk_bank* 0.30
+    re 0.55 rbank* 0.55 rrow* 0.55 ncb* 0.15
+    done 0.55 harq_wr_data_valid* 0.55 harq_wr_data_last* 0.55
+  }
+  ptd_derm_body_flat {
+    *u_expand.row_room* 0.20 *u_expand.combine* 0.20 *u_expand.chunk_ready* 0.65
+    *u_wb.chunk_valid* 0.30 *u_wb.chunk_region* 0.30 *u_wb.chunk_slot* 0.30
+    *u_wb.chunk_upper* 0.30 *u_wb.chunk_bank* 0.30
+    *u_wb.re 0.55 *u_wb.rbank* 0.55 *u_wb.rrow* 0.55 *u_wb.ncb* 0.15
+    llr_re 0.70 llr_rbank* 0.70 llr_rrow* 0.70
+  }
+  ptd_llr_store_flat {
+    load_re 0.70 load_rbank* 0.70 load_rrow* 0.70
+  }
+  ptd_csr_flat {
+    regs_busy* 0.20 regs_cpl_err_index* 0.20 regs_cpl_err_resp* 0.20 regs_cpl_err_valid* 0.20
+    regs_irq_status* 0.20 regs_cpl_prod* 0.20 regs_ring_cons* 0.20
+    regs_cpl_reset* 0.75 regs_cpl_cons_write* 0.75
+  }
+  ptd_job_queue_flat {
+    regs_busy* 0.20 regs_cpl_err_index* 0.20 regs_cpl_err_resp* 0.20 regs_cpl_err_valid* 0.20
+    regs_irq_status* 0.20 regs_cpl_prod* 0.20 regs_ring_cons* 0.20
+    regs_cpl_reset* 0.75 regs_cpl_cons_write* 0.75
+  }
+  ptd_siso_engine {
+    out_* 0.35 busy* 0.35
+  }
+  ptd_array_body_flat {
+    *u_engine.out_* 0.35 *u_engine.busy* 0.35 half_job_switch* 0.20
+  }
+  ptd_iter_ctrl_flat {
+    half_job_switch* 0.20 half_half_start* 0.20 half_constituent* 0.20
+  }
+  ptd_perm_net_flat {
+    half_job_switch* 0.20 half_half_start* 0.20 addr_ready 0.40
+  }
+  ptd_agu_body_flat {
+    half_job_switch* 0.20 half_half_start* 0.20 half_constituent* 0.20 addr_ready 0.40
+    *u_table.read_en* 0.70 *u_table.read_beat* 0.70
+  }
+  ptd_agu_table_flat {
+    read_en* 0.70 read_beat* 0.70
+  }
+  ptd_dma_body_flat {
+    *u_rd.g_client*.beat_valid* 0.25 *u_rd.g_client*.beat_resp* 0.25
+    *u_wr.g_client*.resp_valid* 0.25 *u_wr.g_client*.resp_code* 0.25
+    *g_client*.issue_valid* 0.50 *g_client*.issue_grant* 0.75
+  }
+  ptd_dma_rd_clients_flat {
+    beat_valid* 0.25 beat_resp* 0.25 issue_valid* 0.50 issue_grant* 0.75
+  }
+  ptd_dma_wr_clients_flat {
+    resp_valid* 0.25 resp_code* 0.25 issue_valid* 0.50 issue_grant* 0.75
+  }
 }
 
-set inputs [delete_from_list [all_inputs] $clk_port]
+# Earliest change of every port after the edge. The sender holds its outputs
+# to it and the receiver counts on it, at both corners.
+set hold_floor 25
 
-# Ports carry separate maximum and minimum delays
-set_input_delay  -max [expr $clk_period * 0.30] -clock io_clock $inputs
-set_input_delay  -min [expr $clk_period * 0.05] -clock io_clock $inputs
-set_output_delay -max [expr $clk_period * 0.30] -clock io_clock [all_outputs]
-set_output_delay -min [expr $clk_period * 0.05] -clock io_clock [all_outputs]
+set piece   [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
+set inputs  [delete_from_list [all_inputs] $clk_port]
+set outputs [all_outputs]
+set chain   [expr { [dict exists $chain_arrival $piece] ? [dict get $chain_arrival $piece] : {} }]
+
+# Pass-through ports
+set pass {}
+foreach pin [get_fanin -to $outputs -startpoints_only -flat] {
+  if { [get_property $pin is_port] } {
+    dict set pass [get_full_name $pin] 1
+  }
+}
+foreach pin [get_fanout -from $inputs -endpoints_only -flat] {
+  if { [get_property $pin is_port] } {
+    dict set pass [get_full_name $pin] 1
+  }
+}
+
+proc port_arrival { name pass chain default_pass default_flop } {
+  foreach { pattern arrival } $chain {
+    if { [string match $pattern $name] } {
+      return $arrival
+    }
+  }
+  return [expr { [dict exists $pass $name] ? $default_pass : $default_flop }]
+}
+
+# Delays
+foreach port $inputs {
+  set name [get_full_name $port]
+  if { $name eq "rst_n" } {
+    set arrival $reset_input
+  } else {
+    set arrival [port_arrival $name $pass $chain $pass_input $flop_input]
+  }
+  set_input_delay -max [expr { $clk_period * $arrival }] -clock io_clock $port
+  set_input_delay -min $hold_floor -clock io_clock $port
+}
+foreach port $outputs {
+  set arrival [port_arrival [get_full_name $port] $pass $chain $pass_output $flop_output]
+  set_output_delay -max [expr { $clk_period * (1.0 - $arrival) }] -clock io_clock $port
+  set_output_delay -min [expr { -$hold_floor }] -clock io_clock $port
+}
+
+# =============================================================================
+# Port drive and load
+# =============================================================================
+# A boundary net is driven by a small buffer of the neighbour and loads a few
+# of its gates
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 3.0 $outputs
