@@ -106,8 +106,8 @@ def commit_of(name):
 # The logic files are those the flow reads for the piece: the RTL file list,
 # the macro RAM wrappers, the piece's own wrapper, the cut, the flop map and
 # config.mk. The other wrappers are read as well but elaborate other tops.
-# The layout files add the constraints, the clock-tree hook, the macro
-# placement and the sign-off script.
+# The layout files add the constraints with the piece's own port arrivals,
+# the clock-tree hook, the macro placement and the sign-off script.
 def piece_files(piece, *trees):
     logic = {"rtl/ptd_default.f", "rtl/asap7", f"syn/{piece}.sv", "syn/cut.tcl",
              "syn/dff_map.v", "syn/config.mk"}
@@ -116,8 +116,8 @@ def piece_files(piece, *trees):
         if listed.returncode:
             raise ValueError(f"no rtl/ptd_default.f in {tree}")
         logic.update(line.strip() for line in listed.stdout.splitlines() if line.strip())
-    layout = {"syn/constraint.sdc", "syn/cts_latency.tcl", f"syn/{piece}_macros.tcl",
-              "syn/signoff.tcl"}
+    layout = {"syn/constraint.sdc", f"syn/budget/{piece}.tcl", "syn/cts_latency.tcl",
+              f"syn/{piece}_macros.tcl", "syn/signoff.tcl"}
     return sorted(logic), sorted(layout)
 
 

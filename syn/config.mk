@@ -15,6 +15,7 @@ export VERILOG_FILES   = $(PTD_FILES) \
                          $(wildcard $(PTD_ROOT)/syn/ptd_*_flat.sv)
 export VERILOG_DEFINES = -DPTD_ASAP7_MACROS
 export SDC_FILE        = $(PTD_ROOT)/syn/constraint.sdc
+export PTD_BUDGET      = $(wildcard $(PTD_ROOT)/syn/budget/$(DESIGN_NAME).tcl)
 
 # =============================================================================
 # Synthesis

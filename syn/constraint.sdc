@@ -11,8 +11,8 @@ create_clock -name core_clock -period $clk_period $clk_port
 # Port delays are taken from a virtual clock, because the piece on the other
 # side of each port launches and captures behind a tree of its own. Both
 # clocks carry the same ideal latency until the tree is built. After clock-tree
-# synthesis syn/cts_latency.tcl gives the virtual clock the mean clock arrival
-# of this piece as source latency, the only latency a virtual clock keeps once
+# synthesis syn/cts_latency.tcl gives the virtual clock the clock arrival of
+# this piece as source latency, the only latency a virtual clock keeps once
 # the flow marks the clocks propagated.
 create_clock -name io_clock -period $clk_period
 set_clock_latency 300 [get_clocks {core_clock io_clock}]
@@ -40,81 +40,20 @@ set flop_output  0.45
 set reset_input  0.25
 
 # Chains of pass-through pieces, and pass-through paths longer than the 0.10
-# of the period left by the fractions above. Each boundary of a chain takes
-# the same arrival on both of its sides.
-set chain_arrival {
-  ptd_derm_bytes_flat {
-    avail* 0.20 consume* 0.65
-  }
-  ptd_derm_expand_flat {
-    in_avail* 0.20 harq_avail* 0.20 row_room* 0.20 combine* 0.20
-    in_consume* 0.65 harq_consume* 0.65 chunk_ready* 0.65
-  }
-  ptd_derm_wb_flat {
-    chunk_valid* 0.30 chunk_region* 0.30 chunk_slot* 0.30 chunk_upper* 0.30 chunk_bank* 0.30
-    re 0.55 rbank* 0.55 rrow* 0.55 ncb* 0.15
-    done 0.55 harq_wr_data_valid* 0.55 harq_wr_data_last* 0.55
-  }
-  ptd_derm_body_flat {
-    *u_expand.row_room* 0.20 *u_expand.combine* 0.20 *u_expand.chunk_ready* 0.65
-    *u_wb.chunk_valid* 0.30 *u_wb.chunk_region* 0.30 *u_wb.chunk_slot* 0.30
-    *u_wb.chunk_upper* 0.30 *u_wb.chunk_bank* 0.30
-    *u_wb.re 0.55 *u_wb.rbank* 0.55 *u_wb.rrow* 0.55 *u_wb.ncb* 0.15
-    llr_re 0.70 llr_rbank* 0.70 llr_rrow* 0.70
-  }
-  ptd_llr_store_flat {
-    load_re 0.70 load_rbank* 0.70 load_rrow* 0.70
-  }
-  ptd_csr_flat {
-    regs_busy* 0.20 regs_cpl_err_index* 0.20 regs_cpl_err_resp* 0.20 regs_cpl_err_valid* 0.20
-    regs_irq_status* 0.20 regs_cpl_prod* 0.20 regs_ring_cons* 0.20
-    regs_cpl_reset* 0.75 regs_cpl_cons_write* 0.75
-  }
-  ptd_job_queue_flat {
-    regs_busy* 0.20 regs_cpl_err_index* 0.20 regs_cpl_err_resp* 0.20 regs_cpl_err_valid* 0.20
-    regs_irq_status* 0.20 regs_cpl_prod* 0.20 regs_ring_cons* 0.20
-    regs_cpl_reset* 0.75 regs_cpl_cons_write* 0.75
-  }
-  ptd_siso_engine {
-    out_* 0.35 busy* 0.35
-  }
-  ptd_array_body_flat {
-    *u_engine.out_* 0.35 *u_engine.busy* 0.35 half_job_switch* 0.20
-  }
-  ptd_iter_ctrl_flat {
-    half_job_switch* 0.20 half_half_start* 0.20 half_constituent* 0.20
-  }
-  ptd_perm_net_flat {
-    half_job_switch* 0.20 half_half_start* 0.20 addr_ready 0.40
-  }
-  ptd_agu_body_flat {
-    half_job_switch* 0.20 half_half_start* 0.20 half_constituent* 0.20 addr_ready 0.40
-    *u_table.read_en* 0.70 *u_table.read_beat* 0.70
-  }
-  ptd_agu_table_flat {
-    read_en* 0.70 read_beat* 0.70
-  }
-  ptd_dma_body_flat {
-    *u_rd.g_client*.beat_valid* 0.25 *u_rd.g_client*.beat_resp* 0.25
-    *u_wr.g_client*.resp_valid* 0.25 *u_wr.g_client*.resp_code* 0.25
-    *g_client*.issue_valid* 0.50 *g_client*.issue_grant* 0.75
-  }
-  ptd_dma_rd_clients_flat {
-    beat_valid* 0.25 beat_resp* 0.25 issue_valid* 0.50 issue_grant* 0.75
-  }
-  ptd_dma_wr_clients_flat {
-    resp_valid* 0.25 resp_code* 0.25 issue_valid* 0.50 issue_grant* 0.75
-  }
+# of the period left by the fractions above, take their arrivals from the
+# piece's own file in syn/budget (PTD_BUDGET). Each boundary of a chain has
+# the same arrival in the files of both of its sides.
+set chain {}
+if { [info exists ::env(PTD_BUDGET)] && $::env(PTD_BUDGET) ne "" } {
+  source $::env(PTD_BUDGET)
 }
 
 # Earliest change of every port after the edge. The sender holds its outputs
 # to it and the receiver counts on it, at both corners.
 set hold_floor 25
 
-set piece   [expr { [info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "" }]
 set inputs  [delete_from_list [all_inputs] $clk_port]
 set outputs [all_outputs]
-set chain   [expr { [dict exists $chain_arrival $piece] ? [dict get $chain_arrival $piece] : {} }]
 
 # Pass-through ports
 set pass {}

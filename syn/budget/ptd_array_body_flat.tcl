@@ -1,0 +1,6 @@
+# =============================================================================
+# ptd_array_body_flat.tcl : port arrivals of ptd_array_body_flat
+# =============================================================================
+set chain {
+  *u_engine.out_* 0.35 *u_engine.busy* 0.35 half_job_switch* 0.20
+}

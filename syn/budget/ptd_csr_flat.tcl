@@ -1,0 +1,8 @@
+# =============================================================================
+# ptd_csr_flat.tcl : port arrivals of ptd_csr_flat
+# =============================================================================
+set chain {
+  regs_busy* 0.20 regs_cpl_err_index* 0.20 regs_cpl_err_resp* 0.20
+  regs_cpl_err_valid* 0.20 regs_irq_status* 0.20 regs_cpl_prod* 0.20
+  regs_ring_cons* 0.20 regs_cpl_reset* 0.75 regs_cpl_cons_write* 0.75
+}

@@ -1,0 +1,6 @@
+# =============================================================================
+# ptd_perm_net_flat.tcl : port arrivals of ptd_perm_net_flat
+# =============================================================================
+set chain {
+  half_job_switch* 0.20 half_half_start* 0.20 addr_ready 0.40
+}
