@@ -150,14 +150,14 @@ def judge_tree(piece, tree, release, equiv_path):
     if tree_commit == release:
         return "", None
     logic, layout = piece_files(piece, tree_commit, release)
-    changed = changed_files(tree_commit, release, logic + layout)
+    layout_changed = changed_files(tree_commit, release, layout)
+    changed = layout_changed + changed_files(tree_commit, release, logic)
     if not changed:
         return "same", None
     proof = read_equiv(equiv_path, piece, tree)
     if proof is None:
         return "", f"tree {tree} is not the release, changed {' '.join(changed[:4])}" + \
             (" ..." if len(changed) > 4 else "") + ", no proof from reset"
-    layout_changed = changed_files(tree_commit, release, layout)
     logic_changed = changed_files(proof, release, piece_files(piece, proof, release)[0])
     if layout_changed or logic_changed:
         return "", f"tree {tree} proven against {proof[:7]}, changed since " + \
