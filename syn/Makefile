@@ -7,15 +7,15 @@ FLOW        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk
               DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK) FLOW_VARIANT=base
 
 # Units of ptd_top laid out one by one, those with the longest paths first.
-# One SISO engine stands for the eight of the array, and the array's other
-# units are laid out together. The AGU is laid out as its table RAM and the
+# One SISO engine stands for the eight of the array, and the array is laid
+# out without its engines. The AGU is laid out as its table RAM and the
 # rest, and the extrinsic store as its sub-banks and its output sets. The
 # de-rate-matcher, DMA and encoder are laid out in pieces, each body
 # piece without the sub-units of the others. One part of the encoder's table
 # check stands for both.
-PNR_UNITS ?= ptd_siso_engine ptd_perm_net_flat ptd_ext_sets_flat ptd_array_glue_flat \
+PNR_UNITS ?= ptd_siso_engine ptd_perm_net_flat ptd_ext_sets_flat ptd_array_body_flat \
              ptd_agu_table_flat ptd_job_queue_flat ptd_iter_ctrl_flat ptd_llr_store_flat \
-             ptd_ext_banks_flat ptd_csr_flat ptd_output_flat ptd_agu_core_flat ptd_derm_body_flat \
+             ptd_ext_banks_flat ptd_csr_flat ptd_output_flat ptd_agu_body_flat ptd_derm_body_flat \
              ptd_derm_bytes_flat ptd_derm_expand_flat ptd_derm_wb_flat ptd_dma_body_flat \
              ptd_dma_rd_clients_flat ptd_dma_wr_clients_flat ptd_encoder_body_flat \
              ptd_enc_core_flat ptd_enc_seen ptd_enc_output_flat
@@ -44,16 +44,22 @@ pnr:
 	$(FLOW) run RUN_SCRIPT=$(abspath signoff.tcl) RUN_LOG_NAME_STEM=signoff
 	test -s $(SIGNOFF_RPT)
 
-# A unit that stops early leaves its reports missing, so the table fails
+# Every unit is laid out even after a failure, and the target fails at the
+# end with the names of the units whose layout or table row failed
 pnr-all:
-	-for unit in $(PNR_UNITS); do \
-	  $(MAKE) pnr keep DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit); \
-	done
-	$(MAKE) pnr-report
+	@failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr keep DESIGN_NAME=$$unit WORK=$(abspath ../build/syn/$$unit) || \
+	    failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) pnr-report || failed="$$failed pnr-report"; \
+	if [ -n "$$failed" ]; then echo "pnr-all: failed:$$failed"; exit 1; fi
 
-# Table of the kept layouts, which fails on a unit without reports
+# Table of the kept layouts against a release tree (RELEASE=HEAD when not
+# given), which fails on a unit without reports or kept from another tree
+RELEASE ?= HEAD
 pnr-report:
-	../scripts/pnr_report.py signoff $(PNR_UNITS)
+	../scripts/pnr_report.py --release $(RELEASE) signoff $(PNR_UNITS)
 
 # The sign-off reports of a finished layout are copied into the repository,
 # with the step times of the flow and the commit the layout was taken from,
