@@ -13,6 +13,10 @@ module ptd_agu_body_flat
     output logic job_out_valid,
     output job_t job_out_job,
     input logic job_out_ready,
+    input logic loaded_valid,
+    input job_t loaded_job,
+    input logic loaded_ready,
+    input logic wb_note,
     output logic table_rd_req_valid,
     output addr_t table_rd_req_addr,
     output dma_len_t table_rd_req_len,
@@ -56,10 +60,9 @@ module ptd_agu_body_flat
   assign job_out_job = job_out.job;
   assign job_out.ready = job_out_ready;
 
-  // Only table reads wait for a write-back, and this core has no table RAM
-  assign job_loaded.valid = 1'b0;
-  assign job_loaded.ready = 1'b0;
-  assign job_loaded.job = '0;
+  assign job_loaded.valid = loaded_valid;
+  assign job_loaded.ready = loaded_ready;
+  assign job_loaded.job = loaded_job;
 
   assign table_rd_req_valid = table_rd.req_valid;
   assign table_rd_req_addr = table_rd.req_addr;
@@ -99,7 +102,7 @@ module ptd_agu_body_flat
       .table_rd(table_rd.client),
       .half(half.agu),
       .addr(addr.src),
-      .wb_note(1'b0)
+      .wb_note(wb_note)
   );
 
 endmodule
