@@ -96,6 +96,7 @@ module ptd_dma_wr
   logic  [WR_CLIENTS-1:0][BEAT_OFS_W-1:0] issue_end_lane;
   logic  [WR_CLIENTS-1:0]                 issue_extra;
   logic  [WR_CLIENTS-1:0]                 grant;
+  logic  [WR_CLIENTS-1:0]                 queued;
   logic  [WR_CLIENTS-1:0]                 resp_valid;
   logic  [WR_CLIENTS-1:0]                 resp_unwritten;
   // Only stopping clients look at busy
@@ -141,6 +142,7 @@ module ptd_dma_wr
         .issue_end_lane(issue_end_lane[c]),
         .issue_extra   (issue_extra[c]),
         .issue_grant   (grant[c]),
+        .issue_queued  (queued[c]),
         .resp_valid    (resp_valid[c]),
         .resp_code     (b_resp_q),
         .resp_unwritten(resp_unwritten[c]),
@@ -235,7 +237,23 @@ module ptd_dma_wr
   assign m_axi_awprot  = 3'b000;
   assign aw_pop        = (m_axi_awvalid && m_axi_awready) || drop;
 
-  assign burst_done    = b_valid_q && (b_id_q < AXI_ID_W'(WR_CLIENTS));
+  // Bursts of each client in the AW queue
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_queued
+    logic [AW_COUNT_W-1:0] queued_c_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        queued_c_q <= '0;
+      end else begin
+        queued_c_q <= queued_c_q + AW_COUNT_W'(grant[c])
+            - AW_COUNT_W'(aw_pop && aw_head.client == CLIENT_W'(c));
+      end
+    end
+
+    assign queued[c] = queued_c_q != '0;
+  end
+
+  assign burst_done = b_valid_q && (b_id_q < AXI_ID_W'(WR_CLIENTS));
 
   always_comb begin
     unwritten_count = '0;

@@ -45,6 +45,7 @@ module ptd_dma_wr_client
     output logic  [BEAT_OFS_W-1:0] issue_end_lane,
     output logic                   issue_extra,
     input  logic                   issue_grant,
+    input  logic                   issue_queued,
 
     // Write response of one of this client's bursts, or the close of one
     // dropped unwritten from the AW queue
@@ -80,18 +81,20 @@ module ptd_dma_wr_client
   logic                         rsp_done;
   logic        [    USED_W-1:0] used;
 
-  logic        [    XFER_W-1:0] slot_in_beats[SLOTS];
-  logic        [BEAT_OFS_W-1:0] slot_shift   [SLOTS];
-  logic                         slot_extra   [SLOTS];
+  logic        [    XFER_W-1:0] slot_in_beats [SLOTS];
+  logic        [BEAT_OFS_W-1:0] slot_shift    [SLOTS];
+  logic                         slot_extra    [SLOTS];
   logic        [     SLOTS-1:0] slot_failed;
-  logic        [           1:0] slot_resp    [SLOTS];
-  logic        [    XFER_W-1:0] slot_rows    [SLOTS];
+  logic        [           1:0] slot_resp     [SLOTS];
+  logic        [    XFER_W-1:0] slot_rows     [SLOTS];
   logic        [     SLOTS-1:0] slot_issued;
   logic        [     SLOTS-1:0] slot_idle;
-  logic        [BEAT_OFS_W-1:0] slot_end_lane[SLOTS];
+  logic        [BEAT_OFS_W-1:0] slot_end_lane [SLOTS];
   logic        [     SLOTS-1:0] slot_taken_q;
 
   logic                         issue_room;
+  logic                         issue_request;
+  logic                         issue_hold;
   logic        [   BURST_W-1:0] issue_beats;
   logic                         issue_active;
   slot_t                        issue_slot;
@@ -143,7 +146,7 @@ module ptd_dma_wr_client
       .issue_room       (issue_room),
       .issue_stop       (skip),
       .flush            (flush),
-      .issue_valid      (issue_valid),
+      .issue_valid      (issue_request),
       .issue_addr       (issue_addr),
       .issue_len        (issue_len),
       .issue_beats      (issue_beats),
@@ -196,6 +199,13 @@ module ptd_dma_wr_client
   // transfer ended by a stop can have earlier bursts still reading rows.
   assign skip = issue_active && issue_failed && slot_taken_q[issue_slot] && tag_empty;
   assign skip_rows = iss_rows - beats_sent_q;
+
+  // A failed transfer whose last burst was still in the AW queue at its error
+  // must have every burst back before a later transfer starts. So the first
+  // burst of a transfer waits until the client has nothing in the AW queue,
+  // and every burst waits while a failed transfer has bursts open.
+  assign issue_hold = (issue_first && issue_queued) || |(slot_failed & ~slot_idle);
+  assign issue_valid = issue_request && !issue_hold;
 
   // A burst is requested only when all of its data is buffered
   assign issue_room = (avail >= beats_sent_q + XFER_W'(issue_beats));
