@@ -165,81 +165,53 @@ section number without a document refers to the interface specification.
 
 ### Layout
 
-Each unit is laid out at 450 MHz (2,222 ps) and judged at the WC and BC
-corners on all nets routed, no router DRC violation and no negative setup
-or hold slack. The table below is the output of `make -C syn pnr-report`,
-which reads the reports kept in `syn/signoff/`. The tree column names the
-commit of each layout, and time and peak memory are those of its flow steps.
-The detailed routing of `ptd_siso_engine` (2 h 15 min, 4 threads, 16.7 GB)
-and of `ptd_iter_ctrl` (45 min, 4 threads, 7.9 GB) was resumed from the
-global routing of an earlier run of the same tree, and their times are the
-sums of the steps of both parts. Each took eight iterations, from 13,480
-and 5,491 violations after the first to none. Trees 8e8d557 and 02b03d8
-differ from tree 0b7dca7 in the synthesizable RTL only in line breaks and
-comments. The expander and write-back of `ptd_derm`, the body of `ptd_dma`
-and the encoder core were laid out on tree 34f589b, each with the port
-latency of its own clock tree. The detailed routing of the write-back and
-of the encoder core was stopped by the kernel for memory while other work
-ran, and each was resumed from the global routing of the same run. Their
-time columns count the resumed detailed routing only. The encoder output and
-one part of the encoder table check were laid out on tree f74b011.
-`ptd_perm_net` has a pin on every track of M4 and M5 at 30 % utilization
-(`syn/config.mk`), and its detailed routing took 1 h 12 min on 6 threads,
-from 27,604 violations after the first iteration to none. The body of
-`ptd_derm` sits at 30 % utilization with the same pin setting and the port
-latency of its own clock tree (220 ps, `syn/constraint.sdc`). The SISO array
-glue carries the latency of its own tree as well (390 ps), and its detailed
-routing took 1 h 4 min on 6 threads, from 9,619 violations after the first
-iteration to none. Without that latency its clock-tree synthesis stopped at
-the hold-buffer limit. The array glue's tree d238a31 has the synthesizable
-RTL of the array units of this release. After the layouts of `ptd_output`
-and of the two `ptd_derm` pieces, the set-up steps of `ptd_derm_setup`
-became an enumeration with the same encoding, and several widths of
-`ptd_derm` and `ptd_output` were named. Of the kept layouts,
-`ptd_output_flat`, `ptd_agu_core_flat` and `ptd_derm_body_flat` have
-synthesizable files that changed since their trees. Each is compared with the
-piece of its own tree by `scripts/equiv_piece.sh`, which reads both trees as
-the flow reads them (the cut of `syn/cut.tcl` included). It proves by the
-induction of `equiv_induct` that the pieces cannot diverge once their matched
-signals agree, and then checks with `sat` that those signals agree in cycles
-2 to 4 after a reset in cycle 1. The AGU core is proven from reset (4,597
-`$equiv` cells, induction 3 min 45 s at 0.42 GB, reset step 12 min 58 s at
-0.91 GB). The output unit passes the induction (3,813 cells in 28 s), and
-the derm body passed it in an earlier run (4,134 cells), but neither is
-proven from reset (see Known issues). The byte window's
-files are unchanged since tree 8e8d557. The stop of the completion client
-after a failed response changed the DMA write engine and its clients after
-those layouts, so the kept layouts of the DMA body and write clients are of
-an earlier function and must be laid out again, and the read clients carry a
-tied-off input of the burst generator that is not yet proven. The extrinsic
-store is now laid out as two pieces, neither laid out yet.
-`syn/signoff/README.rst` gives every kept layout against tree 8410342.
+Each piece is laid out at 450 MHz (2,222 ps) and judged at WC and BC on all
+nets routed, no router DRC violation and no negative setup or hold slack.
+`make -C syn pnr-report` reads the reports kept in `syn/signoff/` and fails
+a row whose tree is not this release, unless the piece's files are unchanged
+since that tree or a kept proof from reset covers it (`syn/signoff/README.rst`).
+`make -C syn pnr-all` lays out every piece and fails with the names of the
+pieces that failed. Each boundary between pieces has one arrival time shared
+by both sides (`syn/constraint.sdc`, `syn/budget/`), with a hold floor of
+25 ps, a BUFx2 driver on every input and 3 fF on every output. After
+clock-tree synthesis the virtual clock of each piece takes the midpoint of
+its own mean clock arrival at WC and BC (`syn/cts_latency.tcl`). The AGU is
+laid out as its table RAM and the default-build AGU without it, the SISO
+array as one engine and the array without its engines, and the extrinsic
+store as its sub-banks and its output sets.
+
+No piece has a layout kept under these port budgets. The table below is the
+output of `make -C syn pnr-report` on this release. Every kept layout is of
+an earlier tree and of the earlier port delays, so every row fails. The
+figures of those rows are the earlier results and are not sign-off of this
+release.
 
 ```
+release 01afcea
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
-ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  pass
-ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  pass
+ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
+ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_ext_sets_flat         FAIL no kept reports
-ptd_array_glue_flat          38174     43519     43519         0     339.7     100.3     770.3      49.5   d238a31      1:32      15.4  pass
+ptd_array_body_flat       FAIL no kept reports
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
-ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  pass
+ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_iter_ctrl_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_llr_store_flat        FAIL no kept reports
 ptd_ext_banks_flat        FAIL no kept reports
-ptd_csr_flat                  2362      2615      2615         0     717.6      24.9    1179.1      49.8   0b7dca7      0:22       3.5  pass
-ptd_output_flat               8776     13031     13031         0     976.3      13.1    1260.7      48.3   8e8d557      0:29       4.0  pass
-ptd_agu_core_flat            21267     24117     24117         0     727.2      38.1    1151.2      42.8   8e8d557      0:45       7.3  pass
-ptd_derm_body_flat           19104     22361     22361         0     713.8     103.1    1055.9      49.8   02b03d8      0:28       7.5  pass
-ptd_derm_bytes_flat          14983     14821     14821         0     874.7      55.0    1243.0      51.7   8e8d557      0:35       4.9  pass
-ptd_derm_expand_flat         28219     27635     27635         0     336.9      99.1     848.2      47.7   34f589b      0:32       8.5  pass
-ptd_derm_wb_flat             27623     26935     26935         0     408.1      70.8     898.5      36.2   34f589b      0:44       8.3  pass
-ptd_dma_body_flat            27749     31060     31060         0     717.2      47.6    1030.9      20.6   34f589b      0:32      10.5  pass
-ptd_dma_rd_clients_flat      40016     46326     46326         0     573.3      59.8     914.9      29.3   8410342      0:46      16.2  pass
-ptd_dma_wr_clients_flat      19316     24227     24227         0     370.0      70.6     869.0      10.8   40b4b8c      0:29       9.1  pass
-ptd_encoder_body_flat        40345     43997     43997         0     350.8     102.7     830.0      50.5   8410342      0:51      15.8  pass
-ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  pass
-ptd_enc_seen                 24977     20814     20814         0     424.6     132.2     884.0      64.3   f74b011      0:31       8.8  pass
-ptd_enc_output_flat          31991     33003     33003         0     326.8      97.7     823.1      22.0   f74b011      0:34      11.8  pass
+ptd_csr_flat                  2362      2615      2615         0     717.6      24.9    1179.1      49.8   0b7dca7      0:22       3.5  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_csr_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
+ptd_output_flat               8776     13031     13031         0     976.3      13.1    1260.7      48.3   8e8d557      0:29       4.0  FAIL tree 8e8d557 is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_agu_table.sv ..., no proof from reset
+ptd_agu_body_flat         FAIL no kept reports
+ptd_derm_body_flat           19104     22361     22361         0     713.8     103.1    1055.9      49.8   02b03d8      0:28       7.5  FAIL tree 02b03d8 is not the release, changed syn/budget/ptd_derm_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_derm_bytes_flat          14983     14821     14821         0     874.7      55.0    1243.0      51.7   8e8d557      0:35       4.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_derm_bytes_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_derm_expand_flat         28219     27635     27635         0     336.9      99.1     848.2      47.7   34f589b      0:32       8.5  FAIL tree 34f589b is not the release, changed syn/budget/ptd_derm_expand_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_derm_wb_flat             27623     26935     26935         0     408.1      70.8     898.5      36.2   34f589b      0:44       8.3  FAIL tree 34f589b is not the release, changed syn/budget/ptd_derm_wb_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_dma_body_flat            27749     31060     31060         0     717.2      47.6    1030.9      20.6   34f589b      0:32      10.5  FAIL tree 34f589b is not the release, changed syn/budget/ptd_dma_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_dma_rd_clients_flat      40016     46326     46326         0     573.3      59.8     914.9      29.3   8410342      0:46      16.2  FAIL tree 8410342 is not the release, changed syn/budget/ptd_dma_rd_clients_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_dma_wr_clients_flat      19316     24227     24227         0     370.0      70.6     869.0      10.8   40b4b8c      0:29       9.1  FAIL tree 40b4b8c is not the release, changed syn/budget/ptd_dma_wr_clients_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_encoder_body_flat        40345     43997     43997         0     350.8     102.7     830.0      50.5   8410342      0:51      15.8  FAIL tree 8410342 is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_bank_if.sv ..., no proof from reset
+ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  FAIL tree 34f589b is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_agu_table.sv ..., no proof from reset
+ptd_enc_seen                 24977     20814     20814         0     424.6     132.2     884.0      64.3   f74b011      0:31       8.8  FAIL tree f74b011 is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_bank_if.sv ..., no proof from reset
+ptd_enc_output_flat          31991     33003     33003         0     326.8      97.7     823.1      22.0   f74b011      0:34      11.8  FAIL tree f74b011 is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_bank_if.sv ..., no proof from reset
 ```
 
 ## Known issues
@@ -328,101 +300,42 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   file-by-file output (`--output-groups 0`), and `make test-gl-top` has not
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
-* The kept layouts of `ptd_output` and the derm body are not proven
-  equivalent to this release from reset. Their synthesizable files changed
-  since their trees, and they have passed only the induction step of
-  `scripts/equiv_piece.sh`. Its reset step (`sat` on both copies unrolled
-  from reset) had no result after 8 min 35 s at depth 10 on the output unit
-  and was not rerun at the default depth 4, and it was not run on the derm
-  body. It fails as it should on a planted change of one reset value
-  (`syn/signoff/README.rst`).
-* Layout (`make -C syn pnr-report`, table above) is clean and kept for
-  `ptd_siso_engine`, `ptd_perm_net`, the SISO array glue, `ptd_iter_ctrl`,
-  `ptd_csr`, `ptd_output`, `ptd_agu` without its table, the body, byte
-  window, expander and write-back of `ptd_derm`, the body, read clients and write clients
-  of `ptd_dma`, the encoder body, the encoder core without its table check, one part of that check
-  (`ptd_enc_seen`) and the encoder output. The first run
-  of the write clients with their port latency ended with every net routed
-  and setup met, but failed hold at the fast corner by 7.9 ps. Their hold
-  repair now keeps a 20 ps margin (`syn/config.mk`), and the second run is
-  the one kept. The other units have not run to the end:
-  - Pieces whose flops are loaded straight from ports need the port latency
-    of their own clock tree, or hold repair after clock-tree synthesis runs
-    out of buffers. Every piece now has its latency in `syn/constraint.sdc`,
-    measured on placement parasitics after clock-tree synthesis, with the
-    figures of each measurement beside it.
-  - `ptd_llr_store` (13,536 cells, 16 macros) has its macros placed by
-    `syn/ptd_llr_store_macros.tcl`. Its detailed routing on the 555 um die
-    of 15 % utilization passed 19 GB in the first iteration, on one thread
-    as on three, and was stopped twice. It now sits at 30 % (393 um) with a
-    pin on every track, and on that die it has been placed only. Its port
-    latency of 660 ps lies at the low end of its clock tree (flops at 675
-    to 790 ps, macros at 654 to 683 ps), and after clock-tree synthesis
-    the port paths pass setup by 62.1 ps once hold repair has buffered the
-    28 tail outputs that failed hold by up to 16.2 ps.
-  - `ptd_ext_store` (44,356 cells, 176 macros): the macro placer found no
-    solution at 30 % utilization with the default 5 um halo, at 25 % with a
-    2 um halo 97 cells could not be legalized between the soft-output
-    macros, and at 22 % (381 um die) the clock tree was 310 ps wide over its
-    flops, so about 4,000 endpoints failed hold before repair. Its macros
-    were then placed by hand in facing column pairs at 38 % (290 um die),
-    with one clock leaf per macro and a port latency of 600 ps. After
-    clock-tree synthesis setup passes by 110.0 ps and 372 endpoints fail
-    hold by up to 64.9 ps before repair. The layout of that floorplan, the
-    fourth attempt at this unit, ended in detailed routing, where the kernel
-    stopped the router for memory at 23.2 GB on 5 threads, 30 % through the
-    first iteration (16,292 violations at 10 %). Global routing had finished
-    in 40 minutes, and its hold repair (236 buffers) left 1,779 endpoints
-    failing, the worst by 54.8 ps at the soft-output ports (`soft_rd_data`).
-    Best figure: placed and globally routed, setup met, hold failing by 54.8
-    ps at the ports. As one piece this unit does not fit the detailed router
-    in this machine's 24 GB. It is now split into two layout pieces,
-    `ptd_ext_banks_flat` with the 16 sub-banks (48 macros) and
-    `ptd_ext_sets_flat` with the output sets (128 macros) and nearly all of
-    the logic. Each has its macros placed in facing column pairs by its own
-    script (`syn/ptd_ext_banks_macros.tcl`, `syn/ptd_ext_sets_macros.tcl`)
-    and carries the old latency of 600 ps until its own is measured.
-    Synthesis at 450 MHz (WC, before placement) gives the banks piece 1,162
-    cells (32 flops, 48 macros) with a worst setup slack of +1,241.8 ps and
-    the sets piece 42,771 cells (3,912 flops, 128 macros) with +897.8 ps, so
-    the sets piece keeps almost every cell of the whole store (44,356).
-    Neither piece has been laid out. The floorplan of the banks piece places
-    its 48 macros by its script on a 240 um die, and its first global
-    placement then diverged (GPL-0305) at an overflow of 0.12 with 384 um2
-    of movable cells.
-  - `ptd_agu_table` (49,847 cells, 96 macros) failed setup after clock-tree
-    synthesis by 290.9 ps from the read-row register of a table RAM through
-    the row select to `read_addr`. The rotated lane reads are now
-    registered and each table beat is read one cycle ahead, and its worst
-    setup after clock-tree synthesis is +35.8 ps. Its first full run on that
-    RTL stopped in clock-tree synthesis, where detailed placement could not
-    legalize one clock buffer (`clkbuf_2_2_1_clk`). The tree had put it at
-    the crossing of four table-RAM macros, which the macro placer packs two
-    halos apart, so every channel between them is blocked and no free site
-    lies within the 27 um the detailed placer may move a cell. An earlier
-    placement passed only because no branch point fell in such a channel.
-    Its macros are now placed by `syn/ptd_agu_table_macros.tcl`. The six
-    macros of each sub-bank stand in a column, the two parities of a bank
-    face each other across a 14 um channel, and the load ports take the
-    bottom edge and the lane read ports the top edge. On the 292 um die at
-    40 % clock-tree synthesis passes, with setup +189.0 ps after it, and
-    61 endpoints failed hold by up to 93.8 ps before repair at the old
-    port latency of 600 ps. The tree reaches the 208 lane read flops
-    above the macros at 760 to 896 ps, later than the rest (607 to about
-    750 ps), through long clock nets over the macros. Ten leaf clock
-    buffers in that strip have an input slew of 411 to 613 ps against the
-    320 ps limit, and two macro leaves exceed it by up to 6.2 ps. Tree
-    buffers every 40 um, or tree buffers allowed over the macros, left as
-    many violations or more. The port latency is now 650 ps. The unit has
-    been run to clock-tree synthesis only, not routed.
-  - `ptd_job_queue` was stopped four times in detailed routing for memory
-    in earlier runs, without a latency entry. With its measured 400 ps it
-    has been placed only, and its registered ring-size masks are not in
-    that placement.
-  - Detailed routing of units of about 40,000 to 50,000 cells needs 15 to
-    20 GB (the array glue 16.1 GB and `ptd_perm_net` 18.9 GB on 6 threads),
-    so only one such layout can run at a time on an 8-core, 24 GB machine,
-    beside nothing else that is large.
+* No piece of this release is laid out under its port budgets, so layout
+  sign-off at WC and BC is missing for every piece (`make -C syn
+  pnr-report` fails every row, table above). The pieces whose RTL changed
+  in this release are the DMA body and write clients (W order and the hold
+  behind a failed transfer), the encoder body (set-up ahead of the encode
+  stage) and the default-build AGU (table read held behind a write-back).
+  The array piece without its engines has 109,799 cells (12,087 flops, 16
+  macros) and +26.1 ps at synthesis, larger than any piece routed on this
+  machine so far, and has not been laid out. The cut of its engines also
+  leaves the engines' reset gate (`ARRAY_CLEAR`) in no piece.
+* Under the new port budgets, synthesis at WC passes the derm pieces,
+  `ptd_iter_ctrl`, `ptd_output`, `ptd_csr`, the default-build AGU (+107.5
+  ps) and the array without its engines (+26.1 ps). The encoder output
+  piece (`ptd_enc_output_flat`) fails its pass-through budget by 24.3 ps
+  (`write_job` to `write_leave`) and has no budget entry yet, and the
+  extrinsic output sets pass by 2.5 ps. The DMA pieces, `ptd_job_queue`,
+  `ptd_perm_net`, `ptd_llr_store`, the extrinsic sub-banks, the table RAM,
+  the engine and the encoder pieces have not been synthesized under them.
+* Five pieces have never been laid out to the end. Their best figures, on
+  earlier trees and port delays, were these:
+  - `ptd_llr_store` passed clock-tree synthesis on a 393 um die at 30 %
+    (setup +62.1 ps after hold repair), and its detailed routing on the
+    earlier 555 um die passed 19 GB and was stopped.
+  - The whole extrinsic store was placed and globally routed with setup met
+    and hold failing by 54.8 ps at the soft-output ports, and its detailed
+    routing was stopped by the kernel at 23.2 GB. It is now split into its
+    sub-banks (1,162 cells, 48 macros) and output sets (42,771 cells, 128
+    macros), and neither is laid out. The first global placement of the
+    sub-banks diverged (GPL-0305).
+  - `ptd_agu_table` passed clock-tree synthesis with its macros placed by
+    script, with setup +189.0 ps after it.
+  - `ptd_job_queue` was placed only, and its detailed routing had been
+    stopped for memory four times before.
+* Detailed routing of pieces of about 40,000 to 50,000 cells needs 15 to
+  20 GB on this flow, so only one such layout can run at a time on a 24 GB
+  machine, beside nothing else that is large.
 * The `seen` maps of `ptd_agu_table` and `ptd_enc_seen` (6,144 bits each,
   Architecture section 8) have no reset. They are cleared at every table
   load and job start, before any read, which keeps 12,288 flops off the
