@@ -74,19 +74,15 @@ The design and its verification are described in the documents below.
 
 The test command is `make -j4 ci`. `.ci/run` installs the missing Debian
 tools and NumPy, fails if slang, SymbiYosys, eqy or the Verible formatter is
-missing, and then runs the test command. On a clean clone of commit 672aa69
-with an empty HOME, `.ci/run` passed in 2,018 s on an 8-core, 24 GB machine,
-which is above the half hour that CI aims at. `make test` with coverage took
-1,507 s of that time, and `make mutants` closed all 46 rows in 498 s at four
-jobs. 257 of the 260 top-level runs pass, and `throughput_harq`,
-`enc_stream_k96` and `harq_wb_table_read` are the known failures, each with
-the failure text that `dv/tests/known_fail.txt` gives for it. Line coverage
-was 942 of 959 (98.23 %) and branch coverage 1,709 of 1,730 (98.79 %).
-Later commits added the equivalence check from reset (outside CI), four
-top-level runs (`out_overlap`, `out_overlap_min`, `cpl_cons_take`,
-`cpl_cons_take_min`, the last two listed as known failures) and documents.
-Only those four runs, `make tb-lint` and `make format-check` were run on
-them.
+missing, and then runs the test command. On a clean clone of commit ee10e8a
+with an empty HOME, `.ci/run` passed in 2,929 s on an 8-core, 24 GB machine
+beside other builds, above the half hour that CI aims at. 267 of the 275
+top-level runs pass, and the six listed failures fail with their text.
+`enc_stale_qpp_31` and `enc_stale_qpp_63` passed there and have since left
+`dv/tests/known_fail.txt`. Line coverage was 947 of 963 (98.34 %), branch
+coverage 1,740 of 1,760 (98.86 %), 89 of 89 cover points, and `make
+mutants` closed all 46 rows in 665 s at four jobs. Later commits changed
+only the README and comments and entries of the known-failure list.
 
 The targets of `make ci` are listed below.
 
@@ -247,23 +243,20 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   and it is not in the design.
 * The half-iteration meets K/(2M) + 32 with no spare cycle. Only
   `make test-array` fails on the figure, and the top-level runs print it.
-* A stream of encode jobs of K = 96 and E = 480 reaches 15.5 bits per cycle
-  against 16 (`enc_stream_k96`, listed in `dv/tests/known_fail.txt`). The
-  QPP lane set-up of the encoder starts only for the job at the encode
-  pointer and takes 30 cycles a job, a one-job-at-a-time stage. Splitting it
-  into two stages that run ahead of the encode stage gave 19.4 bits per
-  cycle in a unit run of the same jobs, but 15.2 at the top level, where the
-  input reads wait for read bursts held by descriptor reads. A second
-  attempt added to that split a minimum spacing of 24 cycles between the
-  input reads of successive jobs and a write path of `ptd_dma` whose W
-  channel starts at the grant and bypasses its queues when they are empty.
-  It reached 16.045 bits per cycle in `make test-top`, but the rate fell to
-  14.4 to 15.9 with a spacing of 20, 26 or 28 cycles, and the changed DMA
-  paths were not synthesized. Neither attempt is in this release, and 15.5
-  is the best figure of the release. The job queue writes a completion
-  record burst as soon as none is in flight, which takes about one of the
-  eight write bursts during such a stream, so batching records while an
-  encode stream runs is the next step.
+* Encode streams at E = 480 miss 16 output bits per cycle (section 11 of
+  the specification), the best result after three attempts. Over 24 buffer
+  placements per size (`make enc-sweep`, outside CI), K = 128 at E = 480
+  gives 15.03 to 15.61 bits per cycle, K = 96 at E = 480 gives 14.59 to
+  16.18, K = 104 at E = 520 gives 15.47 to 17.53 and K = 504 at E = 531
+  gives 16.49 to 17.08, so the lowest figure is 14.59. `enc_stream_k96`
+  (15.19), `enc_place_k128` and `enc_place_k96` are listed in
+  `dv/tests/known_fail.txt`. The QPP lane set-up of the encoder now runs
+  ahead of the encode stage, and the encoder alone sustains 19.5 bits per
+  cycle at K = 96 and 128 (`make test-enc`, `perf096` and `perf128`). At
+  the top level the DMA keeps at most 8 read bursts open and descriptor
+  reads hold one of them, so the input reads of such jobs go out 6 to 8 at a
+  time, once per round trip of 203 to 235 cycles behind a 200-cycle memory,
+  about 31 cycles a job against the 30 that 16 bits per cycle needs.
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
