@@ -13,7 +13,7 @@ FLOW        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk
 # de-rate-matcher, DMA and encoder are laid out in pieces, each body
 # piece without the sub-units of the others. One part of the encoder's table
 # check stands for both.
-PNR_UNITS ?= ptd_siso_engine ptd_perm_net_flat ptd_ext_sets_flat ptd_array_body_flat \
+PNR_UNITS ?= ptd_siso_engine ptd_perm_net_flat ptd_ext_sets_flat ptd_siso_array_flat \
              ptd_agu_table_flat ptd_job_queue_flat ptd_iter_ctrl_flat ptd_llr_store_flat \
              ptd_ext_banks_flat ptd_csr_flat ptd_output_flat ptd_agu_body_flat ptd_derm_body_flat \
              ptd_derm_bytes_flat ptd_derm_expand_flat ptd_derm_wb_flat ptd_dma_body_flat \

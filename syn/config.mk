@@ -60,7 +60,7 @@ PTD_CUT_ptd_encoder_body_flat = u_encoder.u_core u_encoder.u_cbuf u_encoder.u_ra
                                 u_encoder.u_write
 PTD_CUT_ptd_enc_core_flat     = $(foreach p,0 1,u_core.u_lanes.g_seen[$(p)].u_seen)
 PTD_CUT_ptd_agu_body_flat     = u_agu.g_table.u_table
-PTD_CUT_ptd_array_body_flat   = $(foreach w,0 1 2 3 4 5 6 7,u_siso_array.g_engine[$(w)].u_engine)
+PTD_CUT_ptd_siso_array_flat   = $(foreach w,0 1 2 3 4 5 6 7,u_siso_array.g_engine[$(w)].u_engine)
 ifneq ($(PTD_CUT_$(DESIGN_NAME)),)
 export PTD_CUT                = $(PTD_CUT_$(DESIGN_NAME))
 export SYNTH_CANONICALIZE_TCL = $(PTD_ROOT)/syn/cut.tcl
@@ -80,21 +80,13 @@ export POST_CTS_TCL           = $(PTD_ROOT)/syn/cts_latency.tcl
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 
-# The whole SISO array, with several thousand ports and its macros, needs a die
-# edge long enough for its pins at the placer's default pitch
-PTD_WIDE_UNITS = ptd_siso_array_flat
-ifneq ($(filter $(DESIGN_NAME),$(PTD_WIDE_UNITS)),)
-export CORE_UTILIZATION = 15
-export PLACE_DENSITY    = 0.45
-endif
-
 # Pieces with several thousand ports take a pin on every track of M4 and M5
 # (the placer's default is every second track), and most of them sit at 30 %
 # utilization rather than in a large empty die. Detailed routing memory follows
 # the die area as well as the cell count: the derm body at 15 % needed more
 # than 10 GB for 19,404 cells, and the channel store on its 555 um die passed
 # 19 GB in the first iteration on one thread as on three.
-PTD_PIN_DENSE_UNITS = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_array_body_flat \
+PTD_PIN_DENSE_UNITS = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_siso_array_flat \
                       ptd_ext_banks_flat ptd_ext_sets_flat ptd_llr_store_flat ptd_agu_body_flat
 PTD_COMPACT_UNITS   = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_llr_store_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_PIN_DENSE_UNITS)),)

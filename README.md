@@ -188,7 +188,7 @@ unit                         cells      nets    routed       drc  setup WC   hol
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_ext_sets_flat         FAIL no kept reports
-ptd_array_body_flat       FAIL no kept reports
+ptd_siso_array_flat       FAIL no kept reports
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
 ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_iter_ctrl_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
