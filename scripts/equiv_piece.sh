@@ -45,8 +45,18 @@ flow_var() {
     PLATFORM_DIR="${platform:-/nonexistent}" print <<< "print: ; @echo \$($2)"
 }
 
+# The environment config.mk gives the flow for the piece, with the tree's own
+# folder taken out. The file list is left out, because the elaborated files
+# are compared.
+flow_settings() {
+  env -i PATH="$PATH" make -s --no-print-directory -f "$1/syn/config.mk" -f - \
+    DESIGN_NAME="$piece" PLATFORM_DIR="${platform:-/nonexistent}" print <<< 'print: ; @env' |
+    grep -vE '^(VERILOG_FILES|PWD|OLDPWD)=' | sed "s|$1|TREE|g" | sort
+}
+
 for side in gold gate; do
   dir=$build/$side
+  flow_settings "$dir" > "$dir.flow"
   flow_var "$dir" VERILOG_FILES > "$dir.files"
   flow_var "$dir" VERILOG_DEFINES > "$dir.defines"
   flow_var "$dir" PTD_CUT > "$dir.cut"
@@ -101,7 +111,7 @@ tokens() {
     [ -s "$2" ]
 }
 changed=0
-for name in cut defines; do
+for name in cut defines flow; do
   if ! cmp -s "$build/gold.$name" "$build/gate.$name"; then
     echo "equiv: the $name setting of $piece differs"
     changed=1
@@ -131,6 +141,12 @@ case "${EQUIV_PROVE:-auto}:$changed" in
   never:* | auto:0)
     result="$([ $changed = 0 ] && echo "no change" || echo "changed, not proven")"
     echo "equiv: $piece $tree $ref $result" | tee "$build/summary.txt"
+    kept=syn/signoff/$piece
+    if [ $changed = 0 ] && [ "$(cat "$kept/tree.txt" 2> /dev/null)" = "$tree" ]; then
+      echo "equiv: $piece $tree $(git rev-parse "$ref^{commit}") PASS (no change in the" \
+        "elaborated files, cut, defines or flow settings)" > "$kept/equiv.txt"
+      echo "equiv: kept in $kept/equiv.txt"
+    fi
     exit 0
     ;;
 esac
