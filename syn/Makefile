@@ -20,11 +20,22 @@ PNR_UNITS ?= ptd_siso_engine ptd_perm_net_flat ptd_ext_sets_flat ptd_siso_array_
              ptd_dma_rd_clients_flat ptd_dma_wr_clients_flat ptd_encoder_body_flat \
              ptd_enc_core_flat ptd_enc_seen ptd_enc_output_flat
 
-.PHONY: synth floorplan pnr pnr-all pnr-report keep keep-synth timing units equiv equiv-kept
+.PHONY: fresh synth floorplan pnr pnr-all pnr-report keep keep-synth timing units equiv equiv-kept
+
+# The flow does not see a change of the constraints, the port arrivals of the
+# piece or the clock-tree hook, so a work folder synthesized before such a
+# change is removed and the piece starts again
+SYNTH_SDC    = $(WORK)/results/asap7/$(DESIGN_NAME)/base/1_2_yosys.sdc
+TIMING_FILES = constraint.sdc cts_latency.tcl $(wildcard budget/$(DESIGN_NAME).tcl)
+fresh:
+	@if [ -f $(SYNTH_SDC) ] && [ -n "$$(find $(TIMING_FILES) -newer $(SYNTH_SDC))" ]; then \
+	  echo "syn: timing files newer than the synthesis of $(DESIGN_NAME), starting again"; \
+	  rm -rf $(WORK); \
+	fi
 
 # Synthesis followed by the setup summary at the slow corner and the unit
 # breakdown
-synth:
+synth: fresh
 	test -n "$(FLOW_HOME)"
 	$(FLOW) synth
 	$(MAKE) timing TIMING_STAGE=1_synth
@@ -37,7 +48,7 @@ floorplan:
 # flow's run target pipes through tee and never fails, so the report is
 # removed first and must be there afterwards.
 SIGNOFF_RPT = $(WORK)/reports/asap7/$(DESIGN_NAME)/base/signoff.rpt
-pnr:
+pnr: fresh
 	test -n "$(FLOW_HOME)"
 	$(FLOW) finish
 	rm -f $(SIGNOFF_RPT)
