@@ -47,7 +47,8 @@ module ptd_csr_flat
     input logic regs_cpl_err_valid,
     input logic [1:0] regs_cpl_err_resp,
     input ring_idx_t regs_cpl_err_index,
-    input logic regs_busy
+    input logic regs_busy,
+    input logic [2-1:0] regs_ring_active
 );
 
   ptd_csr_if regs ();
@@ -74,6 +75,7 @@ module ptd_csr_flat
   assign regs.cpl_err_resp = regs_cpl_err_resp;
   assign regs.cpl_err_index = regs_cpl_err_index;
   assign regs.busy = regs_busy;
+  assign regs.ring_active = regs_ring_active;
 
   ptd_csr u_csr (
       .clk(clk),

@@ -29,6 +29,7 @@ module ptd_job_queue_flat
     output logic [1:0] regs_cpl_err_resp,
     output ring_idx_t regs_cpl_err_index,
     output logic regs_busy,
+    output logic [2-1:0] regs_ring_active,
     output logic desc_rd_req_valid,
     output addr_t desc_rd_req_addr,
     output dma_len_t desc_rd_req_len,
@@ -97,6 +98,7 @@ module ptd_job_queue_flat
   assign regs_cpl_err_resp = regs.cpl_err_resp;
   assign regs_cpl_err_index = regs.cpl_err_index;
   assign regs_busy = regs.busy;
+  assign regs_ring_active = regs.ring_active;
 
   assign desc_rd_req_valid = desc_rd.req_valid;
   assign desc_rd_req_addr = desc_rd.req_addr;

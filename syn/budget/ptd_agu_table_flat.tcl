@@ -2,5 +2,5 @@
 # ptd_agu_table_flat.tcl : port arrivals of ptd_agu_table_flat
 # =============================================================================
 set chain {
-  read_en* 0.70 read_beat* 0.70
+  read_en* 0.70 read_beat* 0.40 read_addr* 0.35
 }

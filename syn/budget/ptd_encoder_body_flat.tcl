@@ -12,4 +12,5 @@ set chain {
   *u_rate_match.setup_start 0.65 *u_rate_match.setup_free 0.65 *u_rate_match.start 0.65
   *u_rate_match.job* 0.40
   *u_write.idle 0.25 *u_write.job* 0.35 *u_write.start 0.40 *u_write.leave 0.65
+  *u_write.complete 0.30 job_out_valid 0.30
 }
