@@ -59,7 +59,7 @@ module ptd_derm_wb
   logic rsp_seen_q;
   logic err_q;
   logic [1:0] resp_q;
-  ncb_t sent_q;
+  ncb_t remaining_q;
 
   // ===========================================================================
   // Row reads
@@ -196,12 +196,10 @@ module ptd_derm_wb
   beat_t pack_window;
   logic pack_ready;
   logic [BEAT_OFS_W:0] beat_len;
-  ncb_t remaining;
   logic data_fire;
 
-  assign remaining = ncb - sent_q;
-  assign beat_len = (remaining > NCB_W'(BEAT_BYTES)) ? (BEAT_OFS_W + 1)'(BEAT_BYTES) :
-      (BEAT_OFS_W + 1)'(remaining);
+  assign beat_len = (remaining_q > NCB_W'(BEAT_BYTES)) ? (BEAT_OFS_W + 1)'(BEAT_BYTES) :
+      (BEAT_OFS_W + 1)'(remaining_q);
 
   ptd_derm_bytes #(
       .SLOTS(SLOTS)
@@ -218,13 +216,15 @@ module ptd_derm_wb
       .consume (data_fire ? beat_len : '0)
   );
 
+  // The client ports are driven from the byte count loaded at start rather
+  // than from ncb, to keep the Ncb sum of the job off the DMA boundary.
   assign harq_wr.req_valid = (state_q == WB_REQ);
   assign harq_wr.req_addr = harq_addr;
-  assign harq_wr.req_len = dma_len_t'(ncb);
-  assign harq_wr.data_valid = (state_q == WB_RUN) && (remaining != '0) &&
+  assign harq_wr.req_len = dma_len_t'(remaining_q);
+  assign harq_wr.data_valid = (state_q == WB_RUN) && (remaining_q != '0) &&
       (pack_avail >= COUNT_W'(beat_len));
   assign harq_wr.data = pack_window;
-  assign harq_wr.data_last = (remaining <= NCB_W'(BEAT_BYTES));
+  assign harq_wr.data_last = (remaining_q <= NCB_W'(BEAT_BYTES));
   assign harq_wr.rsp_ready = (state_q == WB_RUN);
   assign data_fire = harq_wr.data_valid && harq_wr.data_ready;
 
@@ -233,20 +233,20 @@ module ptd_derm_wb
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q    <= WB_IDLE;
-      sent_q     <= '0;
-      rsp_seen_q <= 1'b0;
-      err_q      <= 1'b0;
-      resp_q     <= RESP_OKAY;
+      state_q     <= WB_IDLE;
+      remaining_q <= '0;
+      rsp_seen_q  <= 1'b0;
+      err_q       <= 1'b0;
+      resp_q      <= RESP_OKAY;
     end else begin
       unique case (state_q)
         WB_IDLE: begin
           if (start) begin
-            state_q    <= WB_REQ;
-            sent_q     <= '0;
-            rsp_seen_q <= 1'b0;
-            err_q      <= 1'b0;
-            resp_q     <= RESP_OKAY;
+            state_q     <= WB_REQ;
+            remaining_q <= ncb;
+            rsp_seen_q  <= 1'b0;
+            err_q       <= 1'b0;
+            resp_q      <= RESP_OKAY;
           end
         end
         WB_REQ: begin
@@ -256,7 +256,7 @@ module ptd_derm_wb
         end
         default: begin
           if (data_fire) begin
-            sent_q <= sent_q + NCB_W'(beat_len);
+            remaining_q <= remaining_q - NCB_W'(beat_len);
           end
           if (harq_wr.rsp_valid) begin
             rsp_seen_q <= 1'b1;
@@ -271,7 +271,7 @@ module ptd_derm_wb
     end
   end
 
-  assign done = (state_q == WB_RUN) && (remaining == '0) && rsp_seen_q;
+  assign done = (state_q == WB_RUN) && (remaining_q == '0) && rsp_seen_q;
   assign err  = err_q;
   assign resp = resp_q;
 

@@ -3,5 +3,4 @@
 # =============================================================================
 set chain {
   resp_valid* 0.25 resp_code* 0.25 issue_valid* 0.50 issue_grant* 0.75
-  data_valid* 0.80 data_last* 0.80 req_len* 0.70
 }
