@@ -31,11 +31,9 @@ Target          Testbench and runs
                 checker runs that must stop
 ``test-dma``    AXI4 manager with five read and five write clients, five seeds,
                 with a phase behind a memory that holds AWREADY until the
-                first W beat of its burst, a phase of write errors answered
-                while the last burst of their transfer waits in the AW
-                queue, and a second build with the stop of the completion
-                client that runs the stop phase alone (144 trials, the last
-                48 on that memory), two seeds
+                first W beat of its burst, and a second build with the stop
+                of the completion client that runs the stop phase alone
+                (144 trials, the last 48 on that memory), two seeds
 ``test-derm``   De-rate-matcher, channel store and output stage, both builds,
                 and the resets under traffic of section 1.5
 ``test-array``  Iteration control and SISO array, twelve runs

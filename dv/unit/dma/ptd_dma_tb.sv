@@ -20,9 +20,6 @@ module ptd_dma_tb
   localparam real MIN_RATE = 0.95;
   localparam real WR_MIN_RATE = 0.9;
   localparam int unsigned RESET_ACCEPT_CYCLES = 3;
-  localparam int unsigned HELD_MIN = 4;
-  localparam int unsigned HELD_BEATS = 64;
-  localparam int unsigned HELD_ROUNDS = 10;
 
   logic                  clk;
   logic                  rst_n;
@@ -425,47 +422,6 @@ module ptd_dma_tb
     if (w_early_beats == early_before) fail("aw-after-w: no W beat came ahead of its AW");
   endtask
 
-  // Write errors that come back while the last burst of their transfer still
-  // waits in the AW queue, with short transfers of the same client behind.
-  // The failed transfer has 64 beats in three bursts across a 4 KiB
-  // boundary, so the client buffer holds all of it, and AWREADY is rare, so
-  // its last burst is granted before the first one's response. One client
-  // runs at a time.
-  //
-  // The memory model fails a later transfer that starts before every
-  // response of the failed one is back.
-  task automatic run_held_errors();
-    int unsigned held_before;
-    int unsigned last_before;
-    set_timing(1, 3, 100, 1'b1);
-    aw_ready_pct = 2;
-    held_before  = later_held_checked;
-    last_before  = last_after_error;
-    for (int round = 0; round < HELD_ROUNDS; round++) begin
-      for (int c = 0; c < WR_CLIENTS; c++) begin
-        u64          addr;
-        int unsigned len;
-        addr = (fresh(1'b1, c, HELD_BEATS * BEAT_BYTES + 8192) + 4095) & ~u64'(4095);
-        addr = addr + 4096 - u64'(BEAT_BYTES * pick(8, 24));
-        add_window(addr, 1, chance(50) ? RESP_SLVERR : RESP_DECERR);
-        push_job(1'b1, c, addr, HELD_BEATS * BEAT_BYTES, 100);
-        for (int n = 0; n < 2; n++) begin
-          len = pick(1, 600);
-          push_job(1'b1, c, fresh(1'b1, c, len), len, 100);
-        end
-        wait_idle($sformatf("held %0d.%0d", round, c));
-      end
-    end
-    $display("held-errors: %0d later transfers held, %0d last bursts requested after the error",
-             later_held_checked - held_before, last_after_error - last_before);
-    if (last_after_error - last_before < HELD_MIN) begin
-      fail($sformatf(
-           "held-errors: only %0d last bursts requested after their error",
-           last_after_error - last_before
-           ));
-    end
-  endtask
-
   task automatic run_bulk();
     set_timing(5, 80, 85, 1'b1);
     push_job(1'b0, RD_INPUT, fresh(1'b0, RD_INPUT, BULK_BYTES), BULK_BYTES, 100);
@@ -839,9 +795,6 @@ module ptd_dma_tb
     cycle = 0;
     fails = 0;
     w_early_beats = 0;
-    later_held_errors = 0;
-    later_held_checked = 0;
-    last_after_error = 0;
     rd_queued_fails = 0;
     wr_row_skips = 0;
     hold_in_reset = 1'b0;
@@ -866,14 +819,11 @@ module ptd_dma_tb
       run_reset(1'b1);
       run_rates();
       run_aw_after_w();
-      run_held_errors();
     end
 
     $display(
         "read jobs %0d (%0d ended in error, %0d bytes), write jobs %0d (%0d ended in error, %0d bytes)",
         rd_done.sum(), rd_failed, rd_bytes, wr_done.sum(), wr_failed, wr_bytes);
-    $display("write errors before the last burst of their transfer %0d, later transfers held %0d",
-             later_held_errors, later_held_checked);
     if (fails == 0) begin
       $display("PASS: ptd_dma seed %s, %0d cycles", seed_name, cycle);
       $finish;

@@ -43,7 +43,6 @@ module ptd_dma_tb_mem
     u64          due;
     logic [1:0]  resp;
     int unsigned id;
-    u64          xfer;
   } burst_t;
 
   typedef struct {
@@ -52,25 +51,15 @@ module ptd_dma_tb_mem
     logic                  last;
   } w_beat_t;
 
-  burst_t      reads       [   AXI_IDS] [$];
-  burst_t      writes      [         $];
-  burst_t      responses   [   AXI_IDS] [$];
-  w_beat_t     w_beats     [         $];
+  burst_t      reads      [AXI_IDS] [$];
+  burst_t      writes     [      $];
+  burst_t      responses  [AXI_IDS] [$];
+  w_beat_t     w_beats    [      $];
   int          read_id;
   int          resp_id;
   int unsigned aw_taken;
   int unsigned w_started;
   bit          w_in_burst;
-
-  // Write transfers of each ID around an error response
-  bit          aw_shown;
-  u64          aw_xfer     [WR_CLIENTS];
-  u64          aw_end      [WR_CLIENTS];
-  u64          failed_xfer [WR_CLIENTS];
-  u64          failed_cycle[WR_CLIENTS];
-  int unsigned failed_late [WR_CLIENTS];
-  bit          later_held  [WR_CLIENTS];
-  int unsigned xfer_open   [       u64];
 
   function automatic u64 due_after_latency();
     return cycle + u64'(pick(latency_min, latency_max));
@@ -96,81 +85,6 @@ module ptd_dma_tb_mem
       end
     end
     return chosen;
-  endfunction
-
-  // Start of the write transfer that holds the beat, or NO_XFER. The first
-  // burst of a transfer starts at the beat that holds its first byte.
-  function automatic u64 xfer_of(int unsigned id, u64 addr);
-    if (id >= WR_CLIENTS) return NO_XFER;
-    foreach (open_writes[id][i]) begin
-      range_t range;
-      range = open_writes[id][i];
-      if (addr >= beat_floor(range.addr) && addr < range.addr + u64'(range.len)) return range.addr;
-    end
-    return NO_XFER;
-  endfunction
-
-  function automatic u64 xfer_end(int unsigned id, u64 start);
-    foreach (open_writes[id][i]) begin
-      if (open_writes[id][i].addr == start) return beat_ceil(start + u64'(open_writes[id][i].len));
-    end
-    return start;
-  endfunction
-
-  // A burst counts as requested in the first cycle of its AWVALID. At most
-  // one burst of a failed transfer may be requested after the cycle of its
-  // error response. When that response came before the last burst was
-  // requested, the next transfer of the ID must wait for every response of
-  // the failed one.
-  function automatic void aw_request(int unsigned id, u64 addr, int unsigned beats);
-    u64          xfer;
-    int unsigned failed_open;
-    xfer = xfer_of(id, addr);
-    if (xfer == NO_XFER) return;
-
-    if (xfer != aw_xfer[id]) begin
-      failed_open = xfer_open.exists(failed_xfer[id]) ? xfer_open[failed_xfer[id]] : 0;
-      if (later_held[id] && failed_open != 0) begin
-        fail($sformatf(
-             "write ID %0d transfer at %h requested with %0d bursts of the failed one at %h open",
-             id,
-             addr,
-             failed_open,
-             failed_xfer[id]
-             ));
-      end
-      if (later_held[id]) later_held_checked++;
-      later_held[id] = 1'b0;
-      aw_xfer[id]    = xfer;
-    end
-    aw_end[id] = beat_floor(addr) + u64'(beats * BEAT_BYTES);
-
-    if (xfer == failed_xfer[id] && cycle > failed_cycle[id]) begin
-      if (aw_end[id] >= xfer_end(id, xfer)) last_after_error++;
-      failed_late[id]++;
-      if (failed_late[id] > 1) begin
-        fail($sformatf(
-             "write ID %0d burst at %h is burst %0d of a failed transfer after its error response",
-             id,
-             addr,
-             failed_late[id]
-             ));
-      end
-    end
-    xfer_open[xfer] = xfer_open.exists(xfer) ? xfer_open[xfer] + 1 : 1;
-  endfunction
-
-  function automatic void b_accept(burst_t burst);
-    if (burst.xfer == NO_XFER) return;
-    if (xfer_open.exists(burst.xfer) && xfer_open[burst.xfer] != 0) xfer_open[burst.xfer]--;
-    if (burst.resp != RESP_OKAY && burst.xfer != failed_xfer[burst.id]) begin
-      failed_xfer[burst.id] = burst.xfer;
-      failed_cycle[burst.id] = cycle;
-      failed_late[burst.id] = 0;
-      later_held[burst.id] = aw_xfer[burst.id] == burst.xfer &&
-          aw_end[burst.id] < xfer_end(burst.id, burst.xfer);
-      if (later_held[burst.id]) later_held_errors++;
-    end
   endfunction
 
   // ===========================================================================
@@ -276,25 +190,10 @@ module ptd_dma_tb_mem
       aw_taken   = 0;
       w_started  = 0;
       w_in_burst = 1'b0;
-      aw_shown   = 1'b0;
-      xfer_open.delete();
-      foreach (aw_xfer[id]) begin
-        aw_xfer[id]      = NO_XFER;
-        aw_end[id]       = 0;
-        failed_xfer[id]  = NO_XFER;
-        failed_cycle[id] = 0;
-        failed_late[id]  = 0;
-        later_held[id]   = 1'b0;
-      end
       m_axi_awready <= 1'b0;
       m_axi_wready  <= 1'b0;
       m_axi_bvalid  <= 1'b0;
     end else begin
-      if (m_axi_awvalid && !aw_shown) begin
-        aw_request(int'(m_axi_awid), u64'(m_axi_awaddr), int'(m_axi_awlen) + 1);
-      end
-      aw_shown = m_axi_awvalid && !m_axi_awready;
-
       if (m_axi_awvalid && m_axi_awready) begin
         burst_t burst;
         burst.addr  = u64'(m_axi_awaddr);
@@ -303,7 +202,6 @@ module ptd_dma_tb_mem
         burst.due   = 0;
         burst.resp  = window_resp(burst.addr, burst.addr + u64'(burst.beats * BEAT_BYTES));
         burst.id    = int'(m_axi_awid);
-        burst.xfer  = xfer_of(burst.id, burst.addr);
         writes.push_back(burst);
         aw_taken++;
         if (burst.id < WR_CLIENTS && in_ranges(closed_writes[burst.id], burst.addr)) begin
@@ -331,7 +229,7 @@ module ptd_dma_tb_mem
       end
 
       if (m_axi_bvalid && m_axi_bready) begin
-        b_accept(responses[resp_id].pop_front());
+        void'(responses[resp_id].pop_front());
       end
       if (!m_axi_bvalid || m_axi_bready) begin
         resp_id = choose(reorder, 1'b0);

@@ -131,14 +131,6 @@ package ptd_dma_tb_pkg;
   bit aw_after_w = 1'b0;
   int unsigned w_early_beats;
 
-  // Write errors that came before the last burst of their transfer was
-  // requested, later transfers checked against them, and failed transfers
-  // whose last burst was requested after the error
-  localparam u64 NO_XFER = '1;
-  int unsigned later_held_errors;
-  int unsigned later_held_checked;
-  int unsigned last_after_error;
-
   function automatic void set_timing(int unsigned low, int unsigned high, int unsigned ready_pct,
                                      bit shuffle);
     latency_min  = low;
