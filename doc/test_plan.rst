@@ -31,9 +31,12 @@ Target          Testbench and runs
                 checker runs that must stop
 ``test-dma``    AXI4 manager with five read and five write clients, five seeds,
                 with a phase behind a memory that holds AWREADY until the
-                first W beat of its burst, and a second build with the stop
-                of the completion client that runs the stop phase alone
-                (144 trials, the last 48 on that memory), two seeds
+                first W beat of its burst and a phase of 60 failed writes
+                whose later bursts wait behind a held AWREADY while writes
+                of the same ID queue up, and a second build with the stop of
+                the completion client that runs the stop phase (144 trials,
+                the last 48 on that memory) and the failed-write phase, two
+                seeds
 ``test-derm``   De-rate-matcher, channel store and output stage, both builds,
                 and the resets under traffic of section 1.5
 ``test-array``  Iteration control and SISO array, twelve runs

@@ -69,7 +69,7 @@ test-dma: $(DMA_BUILD)/Vptd_dma_tb $(DMA_STOP_BUILD)/Vptd_dma_tb
 	  log=$$dir/$$seed.log; \
 	  if $$dir/Vptd_dma_tb +seed=$$seed +verilator+seed+$$number $(DMA_RUN_FLAGS) \
 	       > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q 'FAIL' $$log; then \
-	    grep -E "^(RATE|PASS|stop:)" $$log; \
+	    grep -E "^(RATE|PASS|stop:|held:)" $$log; \
 	  else \
 	    grep -m 20 -E 'FAIL|Error' $$log; \
 	    echo "FAIL: dma seed $$seed of $$dir, log in $$log"; \

@@ -3,7 +3,8 @@
 // =============================================================================
 
 // WR_STOP selects the write clients that stop after a failed response. The
-// build with the stop of the completion client runs the stop phase alone.
+// build with the stop of the completion client runs only the stop phase and
+// the phase of writes held behind a failed one.
 module ptd_dma_tb
   import ptd_pkg::*;
   import ptd_dma_tb_pkg::*;
@@ -307,6 +308,11 @@ module ptd_dma_tb
       end
     end while (!all_idle());
     repeat (20) @(posedge clk);
+    if (tracked_writes != 0) begin
+      fail($sformatf(
+           "%s: %0d write transfers with bursts still unanswered when idle", phase, tracked_writes
+           ));
+    end
     foreach (closed_reads[c]) closed_reads[c].delete();
     foreach (closed_writes[c]) closed_writes[c].delete();
     $display("phase %-10s done at cycle %0d, %0d failures so far", phase, cycle, fails);
@@ -783,6 +789,98 @@ module ptd_dma_tb
   endtask
 
   // ===========================================================================
+  // Writes held behind a failed transfer
+  // ===========================================================================
+  // A write of two to six bursts fails on its first or second burst, and
+  // AWREADY stays low after the failing burst, so the error returns while
+  // later bursts still wait for AW. One to three writes of the same client are queued behind it. The
+  // memory model checks the order and shape of the bursts, and the client
+  // checks which bytes were written.
+  localparam int unsigned HELD_TRIALS = 60;
+
+  function automatic string counts(int unsigned values[WR_CLIENTS]);
+    string text;
+    text = "";
+    foreach (values[c]) text = {text, (c == 0) ? "" : " ", $sformatf("%0d", values[c])};
+    return text;
+  endfunction
+
+  task automatic run_held_writes();
+    int unsigned early_before[WR_CLIENTS];
+    int unsigned held_before [WR_CLIENTS];
+    int unsigned late_before [WR_CLIENTS];
+    int unsigned early_seen  [WR_CLIENTS];
+    int unsigned held_seen   [WR_CLIENTS];
+    int unsigned late_seen   [WR_CLIENTS];
+
+    early_before = early_fails;
+    held_before  = held_starts;
+    late_before  = late_bursts;
+    for (int trial = 0; trial < HELD_TRIALS; trial++) begin
+      int unsigned       client;
+      int unsigned       beats;
+      int unsigned       len;
+      int unsigned       fail_beat;
+      u64                addr;
+      logic        [1:0] code;
+
+      client = trial % WR_CLIENTS;
+      set_timing(2, 20, (trial % 3 == 2) ? 80 : 100, 1'b1);
+      aw_error_stall = (trial % 4 == 3) ? pick(1, 60) : pick(60, 300);
+
+      // Failed transfer
+      beats = pick(33, 160);
+      len = beats * BEAT_BYTES - pick(0, BEAT_BYTES - 1);
+      addr = (trial % 5 == 4) ? fresh_page_end(1'b1, client, len) : fresh(1'b1, client, len);
+      beats = int'((beat_ceil(addr + u64'(len)) - beat_floor(addr)) / u64'(BEAT_BYTES));
+      fail_beat = (beats > 40 && chance(25)) ? pick(32, 40) : pick(0, 3);
+      code = chance(50) ? RESP_SLVERR : RESP_DECERR;
+      add_window(beat_floor(addr) + u64'(fail_beat * BEAT_BYTES), 1, code);
+      push_job(1'b1, client, addr, len, 100);
+
+      // Later writes of the same client, and light traffic on the others.
+      // A stopping client gets record-sized writes of one burst, because the
+      // interface gives no response for a later write of it that is cut off
+      // after its first burst.
+      for (int n = pick(1, 3); n > 0; n--) begin
+        if (WR_STOP[client]) begin
+          len = BEAT_BYTES * pick(1, 8);
+          push_job(1'b1, client, (fresh(1'b1, client, len + 256) + 255) & ~u64'(255), len, 100);
+        end else begin
+          len = pick(1, 2000);
+          push_job(1'b1, client, fresh(1'b1, client, len), len, chance(50) ? 100 : 70);
+        end
+      end
+      if (trial % 2 == 1) begin
+        for (int c = 0; c < WR_CLIENTS; c++) begin
+          if (c == client) continue;
+          len = pick(1, 600);
+          push_job(1'b1, c, fresh(1'b1, c, len), len, 100);
+        end
+      end
+      wait_idle($sformatf("held %0d", trial));
+    end
+    aw_error_stall = 0;
+
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      early_seen[c] = early_fails[c] - early_before[c];
+      held_seen[c]  = held_starts[c] - held_before[c];
+      late_seen[c]  = late_bursts[c] - late_before[c];
+      if (early_seen[c] == 0) begin
+        fail($sformatf("held: write client %0d never failed before its last burst", c));
+      end
+      if (!WR_STOP[c] && held_seen[c] == 0) begin
+        fail($sformatf("held: write client %0d never started a transfer behind a failed one", c));
+      end
+    end
+    $display("held: per write client, failed before their last burst %s, bursts after the error %s",
+             counts(early_seen), counts(late_seen));
+    $display("held: per write client, next transfers started %s", counts(held_seen));
+    if (late_seen.sum() == 0)
+      fail("held: no burst of a failed transfer was requested after its error");
+  endtask
+
+  // ===========================================================================
   // Test program
   // ===========================================================================
   initial begin
@@ -808,6 +906,7 @@ module ptd_dma_tb
 
     if (WR_STOP != '0) begin
       run_stop();
+      run_held_writes();
     end else begin
       run_directed();
       run_random("random", 40, 100);
@@ -819,6 +918,7 @@ module ptd_dma_tb
       run_reset(1'b1);
       run_rates();
       run_aw_after_w();
+      run_held_writes();
     end
 
     $display(

@@ -51,15 +51,32 @@ module ptd_dma_tb_mem
     logic                  last;
   } w_beat_t;
 
-  burst_t      reads      [AXI_IDS] [$];
-  burst_t      writes     [      $];
-  burst_t      responses  [AXI_IDS] [$];
-  w_beat_t     w_beats    [      $];
+  // Write transfers of each client from their first AW request until their
+  // bursts are answered and the client has taken its response
+  typedef struct {
+    u64          addr;
+    int unsigned len;
+    u64          next;
+    int unsigned requested;
+    int unsigned answered;
+    bit          failed;
+    bit          early;
+    int unsigned late;
+  } track_t;
+
+  burst_t      reads         [   AXI_IDS] [$];
+  burst_t      writes        [         $];
+  burst_t      responses     [   AXI_IDS] [$];
+  w_beat_t     w_beats       [         $];
   int          read_id;
   int          resp_id;
   int unsigned aw_taken;
   int unsigned w_started;
   bit          w_in_burst;
+  track_t      tracks        [WR_CLIENTS] [$];
+  bit          aw_waiting;
+  bit          early_behind  [WR_CLIENTS];
+  int unsigned aw_stall_left;
 
   function automatic u64 due_after_latency();
     return cycle + u64'(pick(latency_min, latency_max));
@@ -181,19 +198,192 @@ module ptd_dma_tb_mem
     end
   endfunction
 
+  // ===========================================================================
+  // Write order behind a failed transfer
+  // ===========================================================================
+  // Transfer whose beats hold addr, from a list of ranges
+  function automatic int holding(const ref range_t ranges[$], input u64 addr);
+    foreach (ranges[i]) begin
+      u64 low;
+      u64 high;
+      low  = beat_floor(ranges[i].addr);
+      high = ranges[i].addr + u64'(ranges[i].len);
+      if (addr >= low && addr < high) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_track(int unsigned id, u64 addr);
+    foreach (tracks[id][i]) begin
+      u64 low;
+      u64 high;
+      low  = beat_floor(tracks[id][i].addr);
+      high = tracks[id][i].addr + u64'(tracks[id][i].len);
+      if (addr >= low && addr < high) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic string track_name(int unsigned id, int index);
+    return $sformatf("write ID %0d transfer %h+%0d", id, tracks[id][index].addr,
+                     tracks[id][index].len);
+  endfunction
+
+  // A burst counts as requested in the first cycle of its AWVALID. Bursts of
+  // one ID follow their transfers in order, each split as section 2.4 gives.
+  // At most one burst of a failed transfer follows its error, and when the
+  // error came before its last burst, no later transfer of the ID starts
+  // until every requested burst of it is answered.
+  function automatic void request_burst(int unsigned id, u64 addr, int unsigned beats);
+    int          open;
+    int          index;
+    u64          base;
+    int unsigned expect_beats;
+    track_t      track;
+    string       name;
+    open = holding(open_writes[id], addr);
+    if (open < 0) begin
+      fail($sformatf("write ID %0d burst at %h belongs to no open transfer", id, addr));
+      return;
+    end
+    index = find_track(id, addr);
+    if (index < 0) begin
+      track.addr      = open_writes[id][open].addr;
+      track.len       = open_writes[id][open].len;
+      track.next      = beat_floor(track.addr);
+      track.requested = 0;
+      track.answered  = 0;
+      track.failed    = 1'b0;
+      track.early     = 1'b0;
+      track.late      = 0;
+      tracks[id].push_back(track);
+      index = tracks[id].size() - 1;
+      if (early_behind[id]) held_starts[id]++;
+      early_behind[id] = 1'b0;
+    end
+    name = track_name(id, index);
+
+    // Older transfers of the ID
+    for (int i = 0; i < index; i++) begin
+      track_t older;
+      string  older_name;
+      older      = tracks[id][i];
+      older_name = track_name(id, i);
+      if (!older.failed && older.next < older.addr + u64'(older.len)) begin
+        fail($sformatf(
+             "%s: burst at %h requested before %s issued its last burst", name, addr, older_name));
+      end else if (older.early && older.answered != older.requested) begin
+        fail($sformatf(
+             "%s: burst at %h requested with %0d of %0d bursts of failed %s open, expected 0",
+             name,
+             addr,
+             older.requested - older.answered,
+             older.requested,
+             older_name
+             ));
+      end
+    end
+
+    // Later transfers of the ID
+    for (int i = index + 1; i < tracks[id].size(); i++) begin
+      string later_name;
+      later_name = track_name(id, i);
+      if (tracks[id][i].requested != 0) begin
+        fail($sformatf(
+             "%s: burst at %h requested after a burst of the later %s", name, addr, later_name));
+      end
+    end
+
+    // Split and place of the burst
+    track        = tracks[id][index];
+    base         = beat_floor(addr);
+    expect_beats = burst_beats(track.next, track.addr + u64'(track.len));
+    if (base != track.next || beats != expect_beats) begin
+      fail($sformatf(
+           "%s: burst %0d at %h with %0d beats, expected %h with %0d beats",
+           name,
+           track.requested,
+           base,
+           beats,
+           track.next,
+           expect_beats
+           ));
+    end
+    track.next = base + u64'(beats * BEAT_BYTES);
+    track.requested++;
+    if (track.failed) begin
+      track.late++;
+      late_bursts[id]++;
+      if (track.late > 1) begin
+        fail($sformatf(
+             "%s: burst at %h is burst %0d requested after its error, expected at most 1",
+             name,
+             base,
+             track.late
+             ));
+      end
+    end
+    tracks[id][index] = track;
+  endfunction
+
+  function automatic void answer_burst(int unsigned id, u64 addr, logic [1:0] resp);
+    int index;
+    index = find_track(id, addr);
+    if (index < 0) begin
+      fail($sformatf("write ID %0d response for burst at %h of no tracked transfer", id, addr));
+      return;
+    end
+    tracks[id][index].answered++;
+    if (resp != RESP_OKAY && !tracks[id][index].failed) begin
+      tracks[id][index].failed = 1'b1;
+      if (tracks[id][index].next < tracks[id][index].addr + u64'(tracks[id][index].len)) begin
+        tracks[id][index].early = 1'b1;
+        early_fails[id]++;
+        early_behind[id] = 1'b1;
+      end
+    end
+  endfunction
+
+  // A transfer leaves once all its bursts are answered and the client has
+  // taken its response
+  function automatic void retire_tracks();
+    tracked_writes = 0;
+    for (int id = 0; id < WR_CLIENTS; id++) begin
+      while (tracks[id].size() != 0) begin
+        bit open;
+        open = holding(open_writes[id], tracks[id][0].addr) >= 0;
+        if (open || tracks[id][0].answered != tracks[id][0].requested) break;
+        void'(tracks[id].pop_front());
+      end
+      tracked_writes += tracks[id].size();
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       writes.delete();
       w_beats.delete();
       foreach (responses[id]) responses[id].delete();
-      resp_id    = -1;
-      aw_taken   = 0;
-      w_started  = 0;
-      w_in_burst = 1'b0;
+      foreach (tracks[id]) tracks[id].delete();
+      foreach (early_behind[id]) early_behind[id] = 1'b0;
+      tracked_writes = 0;
+      aw_waiting     = 1'b0;
+      aw_stall_left  = 0;
+      resp_id        = -1;
+      aw_taken       = 0;
+      w_started      = 0;
+      w_in_burst     = 1'b0;
       m_axi_awready <= 1'b0;
       m_axi_wready  <= 1'b0;
       m_axi_bvalid  <= 1'b0;
     end else begin
+      // Requests first, so that a burst rising in the cycle of an error
+      // response counts as requested before it
+      if (m_axi_awvalid && !aw_waiting && int'(m_axi_awid) < WR_CLIENTS) begin
+        request_burst(int'(m_axi_awid), u64'(m_axi_awaddr), int'(m_axi_awlen) + 1);
+      end
+      aw_waiting = m_axi_awvalid && !m_axi_awready;
+
       if (m_axi_awvalid && m_axi_awready) begin
         burst_t burst;
         burst.addr  = u64'(m_axi_awaddr);
@@ -204,12 +394,22 @@ module ptd_dma_tb_mem
         burst.id    = int'(m_axi_awid);
         writes.push_back(burst);
         aw_taken++;
+        if (burst.id < WR_CLIENTS && burst.resp == RESP_OKAY) begin
+          issued_ok[burst.id].push_back('{addr: beat_floor(burst.addr),
+                                        len: burst.beats * BEAT_BYTES});
+        end
+        if (burst.resp != RESP_OKAY) aw_stall_left = aw_error_stall;
         if (burst.id < WR_CLIENTS && in_ranges(closed_writes[burst.id], burst.addr)) begin
           fail($sformatf("write ID %0d burst at %h after its transfer failed", burst.id, burst.addr
                ));
         end
       end
-      if (!aw_after_w) m_axi_awready <= chance(aw_ready_pct);
+      if (aw_stall_left != 0) begin
+        m_axi_awready <= 1'b0;
+        aw_stall_left--;
+      end else if (!aw_after_w) begin
+        m_axi_awready <= chance(aw_ready_pct);
+      end
 
       if (m_axi_wvalid && m_axi_wready) begin
         if (!w_in_burst) w_started++;
@@ -229,8 +429,11 @@ module ptd_dma_tb_mem
       end
 
       if (m_axi_bvalid && m_axi_bready) begin
+        if (resp_id < WR_CLIENTS) answer_burst(resp_id, responses[resp_id][0].addr, m_axi_bresp);
         void'(responses[resp_id].pop_front());
       end
+      retire_tracks();
+
       if (!m_axi_bvalid || m_axi_bready) begin
         resp_id = choose(reorder, 1'b0);
         if (resp_id >= 0 && chance(b_valid_pct)) begin

@@ -238,6 +238,40 @@ package ptd_dma_tb_pkg;
     return job;
   endfunction
 
+  // ===========================================================================
+  // Writes behind a failed transfer
+  // ===========================================================================
+  // AWREADY stays low for this many cycles after an erroring AW burst is taken
+  int unsigned aw_error_stall = 0;
+
+  // Beat spans of write bursts taken with OKAY, whose bytes must be written
+  range_t issued_ok[WR_CLIENTS][$];
+
+  // Write transfers followed on AW, failures with bursts not yet requested,
+  // bursts of those requested after the error, and transfers of the same ID
+  // that started next
+  int unsigned tracked_writes;
+  int unsigned early_fails[WR_CLIENTS];
+  int unsigned late_bursts[WR_CLIENTS];
+  int unsigned held_starts[WR_CLIENTS];
+
+  // Beats of the burst that starts at beat_addr, split at 32 beats and 4 KiB
+  function automatic int unsigned burst_beats(u64 beat_addr, u64 end_addr);
+    u64 to_end;
+    u64 to_page;
+    if (beat_addr >= end_addr) return 0;
+    to_end  = (beat_ceil(end_addr) - beat_addr) / u64'(BEAT_BYTES);
+    to_page = (u64'(4096) - (beat_addr & u64'(4095))) / u64'(BEAT_BYTES);
+    if (to_end < to_page) return (to_end < 32) ? int'(to_end) : 32;
+    return (to_page < 32) ? int'(to_page) : 32;
+  endfunction
+
+  function automatic void drop_overlaps(ref range_t ranges[$], input u64 low, input u64 high);
+    for (int i = ranges.size() - 1; i >= 0; i--) begin
+      if (ranges[i].addr < high && low < ranges[i].addr + u64'(ranges[i].len)) ranges.delete(i);
+    end
+  endfunction
+
   function automatic bit all_idle();
     for (int c = 0; c < RD_CLIENTS; c++) begin
       if (rd_active[c] || rd_jobs[c].size() != 0) return 1'b0;

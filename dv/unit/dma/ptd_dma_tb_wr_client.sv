@@ -143,19 +143,28 @@ module ptd_dma_tb_wr_client
            "%s: error code %0d, expected %0d", name, port.rsp_resp, answering[0].job.expect_resp));
     end
 
-    // Bytes inside the transfer
+    // Bytes inside the transfer. A failed one has written the bytes of its
+    // bursts taken with OKAY and no others.
     for (int i = 0; i < answering[0].job.len && !failed; i++) begin
+      u64           addr;
       byte unsigned now;
-      now = peek(answering[0].job.addr + u64'(i));
-      if (port.rsp_err ? (now != answering[0].payload[i] && now != answering[0].original[GUARD+i])
-                       : (now != answering[0].payload[i])) begin
+      bit           taken;
+      string        place;
+      addr  = answering[0].job.addr + u64'(i);
+      now   = peek(addr);
+      taken = in_ranges(issued_ok[CLIENT], addr);
+      if ((port.rsp_err && !taken) ? (now != answering[0].original[GUARD+i])
+                                   : (now != answering[0].payload[i])) begin
+        if (taken) place = "in a burst taken with OKAY";
+        else place = "in no burst taken with OKAY";
         fail($sformatf(
-             "%s: byte %0d is %h, wrote %h, was %h",
+             "%s: byte %0d is %h, wrote %h, was %h, %s",
              name,
              i,
              now,
              answering[0].payload[i],
-             answering[0].original[GUARD+i]
+             answering[0].original[GUARD+i],
+             place
              ));
         failed = 1'b1;
       end
@@ -190,16 +199,20 @@ module ptd_dma_tb_wr_client
 
   task automatic finish();
     write_t write;
+    u64     low;
+    u64     high;
     write = answering.pop_front();
     wr_done[CLIENT]++;
+    low  = beat_floor(write.job.addr);
+    high = beat_ceil(write.job.addr + u64'(write.job.len));
     drop_range(open_writes[CLIENT], write.job.addr);
-    if (write.job.expect_resp != RESP_OKAY) begin
-      drop_windows(beat_floor(write.job.addr), beat_ceil(write.job.addr + u64'(write.job.len)));
-    end
+    drop_overlaps(issued_ok[CLIENT], low, high);
+    if (write.job.expect_resp != RESP_OKAY) drop_windows(low, high);
   endtask
 
   task automatic abandon(u64 addr, int unsigned len);
     drop_range(open_writes[CLIENT], addr);
+    drop_overlaps(issued_ok[CLIENT], beat_floor(addr), beat_ceil(addr + u64'(len)));
     drop_windows(beat_floor(addr), beat_ceil(addr + u64'(len)));
   endtask
 
