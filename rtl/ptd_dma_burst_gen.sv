@@ -142,25 +142,31 @@ module ptd_dma_burst_gen
   xfer_beats_t                   beats_rest;
   logic        [    BURST_W-1:0] burst_next;
 
+  // The grant arrives late in the cycle. Kept apart, the sum is ready before
+  // it, and synthesis cannot fold the grant into the carry chain.
+  (* keep *)
+  logic        [BEAT_ADDR_W-1:0] next_beat_sum;
+
   logic        [      SLOTS-1:0] slot_failed_q;
 
   // A failed transfer issues no further burst. A failing beat or response
   // holds the request for one cycle, because the failure reaches
   // slot_failed_q only in the next cycle.
-  assign issue_failed = slot_failed_q[iss_slot_q];
-  assign iss_end      = (issue_grant && last_q) || issue_stop;
-  assign issue_load   = (to_load_q != '0) && (!iss_valid_q || iss_end);
-  assign beats_rest   = beats_left_q - XFER_W'(burst_q);
-  assign burst_next   = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
+  assign issue_failed  = slot_failed_q[iss_slot_q];
+  assign iss_end       = (issue_grant && last_q) || issue_stop;
+  assign issue_load    = (to_load_q != '0) && (!iss_valid_q || iss_end);
+  assign beats_rest    = beats_left_q - XFER_W'(burst_q);
+  assign next_beat_sum = next_beat_q + BEAT_ADDR_W'(burst_q);
+  assign burst_next    = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
 
-  assign issue_valid  = iss_valid_q && !issue_failed && !fail_valid && !flush && issue_room;
-  assign issue_addr   = {next_beat_q, {BEAT_OFS_W{1'b0}}};
-  assign issue_len    = AXI_LEN_W'(burst_q - 1'b1);
-  assign issue_beats  = burst_q;
-  assign issue_last   = last_q;
+  assign issue_valid   = iss_valid_q && !issue_failed && !fail_valid && !flush && issue_room;
+  assign issue_addr    = {next_beat_q, {BEAT_OFS_W{1'b0}}};
+  assign issue_len     = AXI_LEN_W'(burst_q - 1'b1);
+  assign issue_beats   = burst_q;
+  assign issue_last    = last_q;
 
-  assign issue_active = iss_valid_q;
-  assign issue_slot   = iss_slot_q;
+  assign issue_active  = iss_valid_q;
+  assign issue_slot    = iss_slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -188,7 +194,7 @@ module ptd_dma_burst_gen
       burst_q      <= slot_first[load_ptr_q];
       last_q       <= (slot_mem_beats[load_ptr_q] == XFER_W'(slot_first[load_ptr_q]));
     end else if (issue_grant) begin
-      next_beat_q  <= next_beat_q + BEAT_ADDR_W'(burst_q);
+      next_beat_q  <= next_beat_sum;
       beats_left_q <= beats_rest;
       burst_q      <= burst_next;
       last_q       <= (beats_rest == XFER_W'(burst_next));

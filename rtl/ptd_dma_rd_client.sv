@@ -103,6 +103,12 @@ module ptd_dma_rd_client
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic  [    FREE_W-1:0] free_q;
+
+  // Both credit counts are formed ahead of the late grant, which only selects
+  (* keep *)
+  logic  [    FREE_W-1:0] free_keep;
+  (* keep *)
+  logic  [    FREE_W-1:0] free_take;
   logic                   drop_credit;
   logic                   buf_re;
 
@@ -171,12 +177,14 @@ module ptd_dma_rd_client
   end
 
   // Buffer credits
+  assign free_keep = free_q + FREE_W'(drop_credit) + FREE_W'(buf_re);
+  assign free_take = free_keep - FREE_W'(issue_beats);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_q <= FREE_W'(BUF_BEATS);
     end else begin
-      free_q <= free_q - (issue_grant ? FREE_W'(issue_beats) : '0)
-              + FREE_W'(drop_credit) + FREE_W'(buf_re);
+      free_q <= issue_grant ? free_take : free_keep;
     end
   end
 
