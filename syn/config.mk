@@ -126,8 +126,19 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -macro_clustering_size 2 -macro_clustering_max_diameter 20
 endif
 ifeq ($(DESIGN_NAME),ptd_ext_banks_flat)
-export CORE_UTILIZATION    = 24
 export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_banks_macros.tcl
+endif
+
+# The banks piece places 5,472 tie cells at its macro pins, 83 % of its
+# movable cells. Their small size sets a bin of 0.47 um in global placement,
+# whose overflow then stalled at 0.15 until it diverged (GPL-0305), so every
+# cell is padded by two sites on each side for global placement only. The
+# core is then shrunk to a wide strip 1.7 um larger than the macro block on
+# each side, because its logic sits in the channels.
+ifeq ($(DESIGN_NAME),ptd_ext_banks_flat)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CORE_UTILIZATION                   = 60
+export CORE_ASPECT_RATIO                  = 0.48
 endif
 ifeq ($(DESIGN_NAME),ptd_ext_sets_flat)
 export CORE_UTILIZATION    = 27
