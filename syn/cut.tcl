@@ -55,8 +55,11 @@ foreach pattern $patterns {
 
   expose -evert "$top/c:$pattern"
 
-  # Clock and reset stay inputs only, and unread bits are no ports
-  set drop [list "$top/w:$pattern.clk" "$top/w:$pattern.rst_n"]
+  # Clock stays an input only, and unread bits are no ports. The sub-unit's
+  # reset is kept here, because a reset gated in the piece must leave it as a
+  # port. The piece's own reset passes straight through and goes with the
+  # feedthroughs below.
+  set drop [list "$top/w:$pattern.clk"]
   set split {}
   foreach bit $unread {
     if { [regexp {^(.*)\[[0-9]+\]$} $bit -> wire] } {
