@@ -398,11 +398,21 @@ module ptd_siso_array
   // Engines
   // ===========================================================================
   for (genvar w = 0; w < ENGINES; w++) begin : g_engine
-    llr_ch_t [1:0] row_ls;
-    llr_ch_t [1:0] row_lp;
-    llr_ch_t [1:0] in_ls;
-    ext_t    [1:0] in_la;
-    logic    [1:0] in_hd;
+    llr_ch_t [          1:0] row_ls;
+    llr_ch_t [          1:0] row_lp;
+    llr_ch_t [          1:0] in_ls;
+    ext_t    [          1:0] in_la;
+    logic    [          1:0] in_hd;
+    logic    [CH_DATA_W-1:0] land_data;
+
+    // The upper half of the engines reads only its own bank for every window
+    // count (bank_of). Those rows are wired without the bank select, so that
+    // the array's layout piece passes them straight to the row buffers.
+    if (w >= ENGINES / 2) begin : g_own_bank
+      assign land_data = llr.data[w];
+    end else begin : g_any_bank
+      assign land_data = llr.data[bank_of(w, windows, land_chunk)];
+    end
 
     ptd_array_rowbuf u_rowbuf (
         .clk        (clk),
@@ -410,7 +420,7 @@ module ptd_siso_array
         .land_slot  (land_slot),
         .land_parity(land_parity),
         .dec_shift  (dec_shift),
-        .land_data  (llr.data[bank_of(w, windows, land_chunk)]),
+        .land_data  (land_data),
         .read_slot  (pairs_taken[PAIR_IN_ROW_W]),
         .read_pair  (pairs_taken[PAIR_IN_ROW_W-1:0]),
         .ls         (row_ls),
