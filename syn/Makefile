@@ -7,18 +7,20 @@ FLOW        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk
               DESIGN_NAME=$(DESIGN_NAME) WORK_HOME=$(WORK) FLOW_VARIANT=base
 
 # Units of ptd_top laid out one by one, those with the longest paths first.
-# One SISO engine stands for the eight of the array, and the array is laid
-# out without its engines. The AGU is laid out as its table RAM and the
-# rest, and the extrinsic store as its sub-banks and its output sets. The
-# de-rate-matcher, DMA and encoder are laid out in pieces, each body
-# piece without the sub-units of the others. One part of the encoder's table
-# check stands for both.
+# One SISO engine stands for the eight of the array and one channel row buffer
+# for its eight row buffers. The array itself is laid out as its boundary
+# metric pool and the rest without engines and row buffers. The AGU is laid
+# out as its table RAM and the rest, and the extrinsic store as its sub-banks
+# and its output sets. The de-rate-matcher, DMA and encoder are laid
+# out in pieces, each body piece without the sub-units of the others. One part
+# of the encoder's table check stands for both.
 PNR_UNITS ?= ptd_siso_engine ptd_perm_net_flat ptd_ext_sets_flat ptd_siso_array_flat \
-             ptd_agu_table_flat ptd_job_queue_flat ptd_iter_ctrl_flat ptd_llr_store_flat \
-             ptd_ext_banks_flat ptd_csr_flat ptd_output_flat ptd_agu_body_flat ptd_derm_body_flat \
-             ptd_derm_bytes_flat ptd_derm_expand_flat ptd_derm_wb_flat ptd_dma_body_flat \
-             ptd_dma_rd_clients_flat ptd_dma_wr_clients_flat ptd_encoder_body_flat \
-             ptd_enc_core_flat ptd_enc_seen ptd_enc_output_flat
+             ptd_array_pool ptd_array_rowbuf ptd_agu_table_flat ptd_job_queue_flat \
+             ptd_iter_ctrl_flat ptd_llr_store_flat ptd_ext_banks_flat ptd_csr_flat \
+             ptd_output_flat ptd_agu_body_flat ptd_derm_body_flat ptd_derm_bytes_flat \
+             ptd_derm_expand_flat ptd_derm_wb_flat ptd_dma_body_flat ptd_dma_rd_clients_flat \
+             ptd_dma_wr_clients_flat ptd_encoder_body_flat ptd_enc_core_flat ptd_enc_seen \
+             ptd_enc_output_flat
 
 .PHONY: synth floorplan pnr pnr-all pnr-report keep keep-synth timing units equiv equiv-kept
 

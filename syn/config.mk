@@ -60,7 +60,8 @@ PTD_CUT_ptd_encoder_body_flat = u_encoder.u_core u_encoder.u_cbuf u_encoder.u_ra
                                 u_encoder.u_write
 PTD_CUT_ptd_enc_core_flat     = $(foreach p,0 1,u_core.u_lanes.g_seen[$(p)].u_seen)
 PTD_CUT_ptd_agu_body_flat     = u_agu.g_table.u_table
-PTD_CUT_ptd_siso_array_flat   = $(foreach w,0 1 2 3 4 5 6 7,u_siso_array.g_engine[$(w)].u_engine)
+PTD_CUT_ptd_siso_array_flat   = $(foreach w,0 1 2 3 4 5 6 7,u_siso_array.g_engine[$(w)].u_engine \
+                                  u_siso_array.g_engine[$(w)].u_rowbuf) u_siso_array.u_pool
 ifneq ($(PTD_CUT_$(DESIGN_NAME)),)
 export PTD_CUT                = $(PTD_CUT_$(DESIGN_NAME))
 export SYNTH_CANONICALIZE_TCL = $(PTD_ROOT)/syn/cut.tcl
@@ -87,8 +88,10 @@ export PLACE_DENSITY    ?= 0.55
 # than 10 GB for 19,404 cells, and the channel store on its 555 um die passed
 # 19 GB in the first iteration on one thread as on three.
 PTD_PIN_DENSE_UNITS = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_siso_array_flat \
-                      ptd_ext_banks_flat ptd_ext_sets_flat ptd_llr_store_flat ptd_agu_body_flat
-PTD_COMPACT_UNITS   = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_llr_store_flat
+                      ptd_ext_banks_flat ptd_ext_sets_flat ptd_llr_store_flat ptd_agu_body_flat \
+                      ptd_array_pool
+PTD_COMPACT_UNITS   = ptd_dma_body_flat ptd_derm_body_flat ptd_perm_net_flat ptd_llr_store_flat \
+                      ptd_siso_array_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_PIN_DENSE_UNITS)),)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
