@@ -14,6 +14,7 @@ piece=$1
 tree=$2
 ref=${3:-HEAD}
 cd "$(git rev-parse --show-toplevel)"
+ref=$(git rev-parse "$ref^{commit}")
 build=$(realpath -m "${BUILD:-build}/equiv/$piece")
 yosys=${YOSYS:-yosys}
 timeout_s=${EQUIV_TIMEOUT:-3600}

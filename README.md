@@ -152,8 +152,8 @@ section number without a document refers to the interface specification.
 | Deliberate test bugs | 45 of 45 closed in one pass (24 control, 21 datapath rows): 41 killed by their own test, M16 equivalent (eqy), M51, M52 and M53 equivalent (sequential miters, below), none waived, 732 s at 4 jobs within `.ci/run` on commit 02b03d8 | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Deliberate test bug M51 with the miter started from any equal state | equivalent from every start in which both copies agree, SymbiYosys proof (abc pdr) of `ptd_formal_llr_scale` against its mutated copy, 165 s, 0.2 GB | proof | `scripts/run_mutants.sh build/mutants 1 M51`, the script of `make mutants` |
 | Deliberate test bugs M52 and M53 in `ptd_siso_array` (control rows) | equivalent from reset, k-induction on the array with stub units against its mutated copy, with a controller that switches jobs only while the array is idle, about 5 s each | proof | `scripts/run_mutants.sh build/mutants 1 M52` and `M53` |
-| Synthesis of the layout pieces of `ptd_derm`, `ptd_dma` and `ptd_encoder`, 450 MHz, WC, cells (worst setup) | derm body 19,404 (+547.3 ps), byte window 14,719 (+864.7), expand 28,219 (+278.3), write-back 27,552 (+305.8); dma body 28,317 (+542.2, tree of the W order change), read clients 40,200 (+664.6), write clients 19,313 (+606.1); encoder body 43,480 (+519.7, tree of the set-up ahead of the encode stage), core without the table check 18,226 (1,749 flops, +696.4), one of the two table-check parts 24,977 (3,073 flops, +951.6), output 31,831 (+623.0); no macros in the encoder core pieces. The expander is from tree ea64c15 (unchanged since), the two encoder core pieces from tree d8063b6, the others from the tree before the reset-gate mapping of `syn/dff_map.v` | pieces of at most about 45,000 cells, no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
-| Synthesis of the units with the longest paths, final tree, 450 MHz, WC, before placement, cells (flops, macros), worst setup | `ptd_siso_engine` 55,654 (7,204) +1,112.7 ps; `ptd_perm_net` 49,531 (3,578) +477.4 ps, port to port; `ptd_ext_store` 44,356 (3,944, 176) +889.1 ps; SISO array glue 38,174 (4,573, 16) +470.9 ps, port to port; `ptd_agu_table` 49,847 (6,797, 96) +658.4 ps; `ptd_job_queue` 42,332 (7,308, 14) +329.1 ps, port to port; `ptd_llr_store` 13,536 (199, 16) +672.1 ps, port to port | no negative slack | `make -C syn synth DESIGN_NAME=<unit>` (4 to 8 min, under 1 GB each) |
+| Synthesis of the layout pieces under the port budgets, 450 MHz, WC, cells (worst setup) | encoder body 43,480 (+181.9 ps), encoder core without the table check 18,222 (+212.4), one table-check part 24,977 (+387.7), encoder output 31,991 (+224.8); DMA write clients 18,187 (+182.3), DMA read clients 39,980 (+166.7); derm write-back 27,156 (+70.6); `ptd_siso_engine` 55,654 (7,204 flops, +543.8). The encoder figures are of tree 8fd1483, before the job-done entries of its body and output files, the DMA clients of tree 487e914 | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
+| Timing of the synthesized netlists of the storage and control pieces under the budget files of this release (synthesis does not read the port arrivals, so each netlist was synthesized once and timed again with the later budget files, not synthesized again) | `ptd_job_queue` 42,190 cells (+55.8 ps), `ptd_csr` 2,795 (317 flops, +140.9), `ptd_agu_table` 50,359 (96 macros, +116.3), `ptd_llr_store` 13,536 (16 macros, +312.7), `ptd_ext_sets` 42,771 (128 macros, +224.7), `ptd_perm_net` 49,531 (+64.9), extrinsic sub-banks 1,162 (48 macros, +225.5); with the budget files before them, the job queue failed by 430.6 ps, the table RAM by 292.4 ps, the channel store by 20.6 ps, the permutation network by 214.2 ps, and the extrinsic sets passed by 2.5 ps | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` followed by OpenSTA on its `1_synth` netlist with `syn/constraint.sdc` (no make target of its own) |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,565 cells (147,733 flops, 399 macros), 285,829 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree eadef07, before the read register of the AGU table RAM went in (synthesis 47 min 44 s and 5.7 GB peak, 53 min and 6.3 GB with the timing and unit reports, beside layouts and tests), reports in `syn/signoff/ptd_top` |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,161 (18,534, 31), `u_agu` 73,184 (10,126, 96), `u_csr` 2,792 (317), `u_derm` 107,307 (9,036), `u_dma` 106,649 (18,424, 50), `u_ext_store` 45,223 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,611 (7,999, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 50,018 (3,578), `u_siso_array` glue 53,353 (5,950, 16), each of 8 engines about 70,950 (7,972) | | `make -C syn units`, part of `make synth` (`syn/signoff/ptd_top/units_1_synth.rpt`) |
 | Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` on the netlist of tree eadef07 (4 min 48 s, 13.3 GB peak) |
@@ -293,24 +293,40 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   file-by-file output (`--output-groups 0`), and `make test-gl-top` has not
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
-* No piece of this release is laid out under its port budgets, so layout
-  sign-off at WC and BC is missing for every piece (`make -C syn
-  pnr-report` fails every row, table above). The pieces whose RTL changed
-  in this release are the DMA body and write clients (W order and the hold
-  behind a failed transfer), the encoder body (set-up ahead of the encode
-  stage) and the default-build AGU (table read held behind a write-back).
-  The array piece without its engines has 109,799 cells (12,087 flops, 16
-  macros) and +26.1 ps at synthesis, larger than any piece routed on this
-  machine so far, and has not been laid out. The cut of its engines also
-  leaves the engines' reset gate (`ARRAY_CLEAR`) in no piece.
-* Under the new port budgets, synthesis at WC passes the derm pieces,
-  `ptd_iter_ctrl`, `ptd_output`, `ptd_csr`, the default-build AGU (+107.5
-  ps) and the array without its engines (+26.1 ps). The encoder output
-  piece (`ptd_enc_output_flat`) fails its pass-through budget by 24.3 ps
-  (`write_job` to `write_leave`) and has no budget entry yet, and the
-  extrinsic output sets pass by 2.5 ps. The DMA pieces, `ptd_job_queue`,
-  `ptd_perm_net`, `ptd_llr_store`, the extrinsic sub-banks, the table RAM,
-  the engine and the encoder pieces have not been synthesized under them.
+* Layout sign-off at WC and BC under the port budgets is missing for most
+  pieces (table in the Layout section). The layouts that pass are listed
+  there with the tree they were taken from. The DMA write clients failed
+  setup at WC by 170.7 ps on the tree before the write-back and grant fixes
+  below, and have not been laid out again. The pieces of the SISO engine,
+  the permutation network, the job queue, the table RAM, the channel store,
+  the extrinsic sub-banks and sets, the DMA read clients and the encoder
+  have not been laid out under the budgets. The array without its engines
+  has 109,799 cells at synthesis and is larger than any piece routed on
+  this machine.
+* Synthesis under the port budgets found boundaries that did not add up.
+  The HARQ write-back drove its data valid from the sum of Ncb and the bytes
+  sent, so the write clients had 0.20 of the period left for their ready
+  logic. It now counts down a register of bytes left. The DMA burst grant
+  arrives at 0.75 of the period, and synthesis folded it into the carry
+  chains of the next beat address and of the read-buffer credits, so the
+  sums are now formed ahead of it. The job queue, the table RAM, the
+  channel store, the permutation network and the extrinsic sets took their
+  senders' real arrivals in the files of both sides. The flat wrappers of
+  the CSR and the job queue had left out the ring activity of the register
+  interface, so the CSR piece had lost 90 of its 317 flops, which also
+  holds for its layouts before this release.
+* `syn/constraint.sdc` counts an output as a pass-through when it is a
+  constant or is reached from `rst_n`, and gives it 0.55. No boundary fails
+  on it, but such ports take a later arrival than their logic needs.
+* A write client that stops on an error (the completion-record client of
+  the build with `WR_STOP`) can take an error response on a transfer after
+  the first burst of the next transfer was already issued with OKAY. That
+  next transfer then ends with `err` and OKAY, the code for a transfer that
+  never reached AW, although bytes of it were written. Neither the
+  interface of the write clients nor section 2.4 of the specification says
+  what such a client should report. Completion records fit in one burst,
+  so the block itself does not reach this case. The DMA bench keeps the
+  later writes of a stopping client to one burst.
 * Five pieces have never been laid out to the end. Their best figures, on
   earlier trees and port delays, were these:
   - `ptd_llr_store` passed clock-tree synthesis on a 393 um die at 30 %
