@@ -152,7 +152,7 @@ section number without a document refers to the interface specification.
 | Deliberate test bugs | 45 of 45 closed in one pass (24 control, 21 datapath rows): 41 killed by their own test, M16 equivalent (eqy), M51, M52 and M53 equivalent (sequential miters, below), none waived, 732 s at 4 jobs within `.ci/run` on commit 02b03d8 | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Deliberate test bug M51 with the miter started from any equal state | equivalent from every start in which both copies agree, SymbiYosys proof (abc pdr) of `ptd_formal_llr_scale` against its mutated copy, 165 s, 0.2 GB | proof | `scripts/run_mutants.sh build/mutants 1 M51`, the script of `make mutants` |
 | Deliberate test bugs M52 and M53 in `ptd_siso_array` (control rows) | equivalent from reset, k-induction on the array with stub units against its mutated copy, with a controller that switches jobs only while the array is idle, about 5 s each | proof | `scripts/run_mutants.sh build/mutants 1 M52` and `M53` |
-| Synthesis of the layout pieces under the port budgets, 450 MHz, WC, cells (worst setup) | encoder body 43,480 (+181.9 ps), encoder core without the table check 18,222 (+212.4), one table-check part 24,977 (+387.7), encoder output 31,991 (+224.8); DMA write clients 18,187 (+182.3), DMA read clients 39,980 (+166.7); derm write-back 27,156 (+70.6); `ptd_siso_engine` 55,654 (7,204 flops, +543.8). The encoder figures are of tree 8fd1483, before the job-done entries of its body and output files, the DMA clients of tree 487e914 | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
+| Synthesis of the layout pieces under the port budgets, 450 MHz, WC, cells (worst setup) | encoder body 43,480 (+181.9 ps), encoder core without the table check 18,222 (+212.4), one table-check part 24,977 (+387.7), encoder output 31,991 (+224.8); DMA write clients 18,187 (+182.3), DMA read clients 39,980 (+166.7); derm write-back 27,156 (+70.6); `ptd_siso_engine` 55,654 (7,204 flops, +543.8 before its reset arrival of 0.35); SISO array without engines, row buffers and pool 27,252 (2,556 flops, +26.7), boundary-metric pool 26,352 (16 macros, +333.0), one row buffer 7,508 (768 flops, +194.9). The encoder figures are of tree 8fd1483, before the job-done entries of its body and output files, the DMA clients of tree 487e914 | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Timing of the synthesized netlists of the storage and control pieces under the budget files of this release (synthesis does not read the port arrivals, so each netlist was synthesized once and timed again with the later budget files, not synthesized again) | `ptd_job_queue` 42,190 cells (+55.8 ps), `ptd_csr` 2,795 (317 flops, +140.9), `ptd_agu_table` 50,359 (96 macros, +116.3), `ptd_llr_store` 13,536 (16 macros, +312.7), `ptd_ext_sets` 42,771 (128 macros, +224.7), `ptd_perm_net` 49,531 (+64.9), extrinsic sub-banks 1,162 (48 macros, +225.5); with the budget files before them, the job queue failed by 430.6 ps, the table RAM by 292.4 ps, the channel store by 20.6 ps, the permutation network by 214.2 ps, and the extrinsic sets passed by 2.5 ps | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` followed by OpenSTA on its `1_synth` netlist with `syn/constraint.sdc` (no make target of its own) |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,565 cells (147,733 flops, 399 macros), 285,829 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree eadef07, before the read register of the AGU table RAM went in (synthesis 47 min 44 s and 5.7 GB peak, 53 min and 6.3 GB with the timing and unit reports, beside layouts and tests), reports in `syn/signoff/ptd_top` |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,161 (18,534, 31), `u_agu` 73,184 (10,126, 96), `u_csr` 2,792 (317), `u_derm` 107,307 (9,036), `u_dma` 106,649 (18,424, 50), `u_ext_store` 45,223 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,611 (7,999, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 50,018 (3,578), `u_siso_array` glue 53,353 (5,950, 16), each of 8 engines about 70,950 (7,972) | | `make -C syn units`, part of `make synth` (`syn/signoff/ptd_top/units_1_synth.rpt`) |
@@ -173,7 +173,8 @@ by both sides (`syn/constraint.sdc`, `syn/budget/`), with a hold floor of
 clock-tree synthesis the virtual clock of each piece takes the midpoint of
 its own mean clock arrival at WC and BC (`syn/cts_latency.tcl`). The AGU is
 laid out as its table RAM and the default-build AGU without it, the SISO
-array as one engine and the array without its engines, and the extrinsic
+array as one engine, one row buffer, its boundary-metric pool and the rest
+of the array, and the extrinsic
 store as its sub-banks and its output sets.
 
 No piece has a layout kept under these port budgets. The table below is the
@@ -301,8 +302,15 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   the permutation network, the job queue, the table RAM, the channel store,
   the extrinsic sub-banks and sets, the DMA read clients and the encoder
   have not been laid out under the budgets. The array without its engines
-  has 109,799 cells at synthesis and is larger than any piece routed on
-  this machine.
+  (109,799 cells at synthesis) is now split into the rest of the array
+  (27,252 cells, +26.7 ps at synthesis), the boundary-metric pool (26,352,
+  +333.0 ps) and one row buffer standing for eight (7,508, +194.9 ps), none
+  of them laid out yet. The rest of the array has 6,009 ports on about
+  3,200 um2 of cells, so its pin placement is the main risk of its layout.
+  `syn/cut.tcl` used to drop the reset port of every cut sub-unit, so the
+  engines' reset gate (`ARRAY_CLEAR`) had no load in the array piece. A cut
+  sub-unit now keeps a gated reset as a port, and the engine takes it at an
+  arrival of 0.35.
 * Synthesis under the port budgets found boundaries that did not add up.
   The HARQ write-back drove its data valid from the sum of Ncb and the bytes
   sent, so the write clients had 0.20 of the period left for their ready
@@ -327,7 +335,7 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   what such a client should report. Completion records fit in one burst,
   so the block itself does not reach this case. The DMA bench keeps the
   later writes of a stopping client to one burst.
-* Five pieces have never been laid out to the end. Their best figures, on
+* Four pieces have never been laid out to the end. Their best figures, on
   earlier trees and port delays, were these:
   - `ptd_llr_store` passed clock-tree synthesis on a 393 um die at 30 %
     (setup +62.1 ps after hold repair), and its detailed routing on the
@@ -336,8 +344,12 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     and hold failing by 54.8 ps at the soft-output ports, and its detailed
     routing was stopped by the kernel at 23.2 GB. It is now split into its
     sub-banks (1,162 cells, 48 macros) and output sets (42,771 cells, 128
-    macros), and neither is laid out. The first global placement of the
-    sub-banks diverged (GPL-0305).
+    macros). The sub-banks diverged in global placement (GPL-0305) until
+    their cells were padded by two sites for it and the core was shrunk to
+    the macro block. They were then laid out to the end on tree d11a16f
+    (setup +609.3 ps at WC, hold +51.5 ps at BC, 5.2 GB peak), before their
+    read data took its arrival of 0.25, so that layout is not of this
+    release. The output sets are not laid out.
   - `ptd_agu_table` passed clock-tree synthesis with its macros placed by
     script, with setup +189.0 ps after it.
   - `ptd_job_queue` was placed only, and its detailed routing had been
