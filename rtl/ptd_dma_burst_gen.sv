@@ -157,7 +157,7 @@ module ptd_dma_burst_gen
   assign issue_load    = (to_load_q != '0) && (!iss_valid_q || iss_end);
   assign beats_rest    = beats_left_q - XFER_W'(burst_q);
   assign next_beat_sum = next_beat_q + BEAT_ADDR_W'(burst_q);
-  assign burst_next    = dma_burst_length(beats_rest, next_beat_q[PAGE_W-1:0] + PAGE_W'(burst_q));
+  assign burst_next    = dma_burst_length(beats_rest, next_beat_sum[PAGE_W-1:0]);
 
   assign issue_valid   = iss_valid_q && !issue_failed && !fail_valid && !flush && issue_room;
   assign issue_addr    = {next_beat_q, {BEAT_OFS_W{1'b0}}};
