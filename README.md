@@ -74,15 +74,17 @@ The design and its verification are described in the documents below.
 
 The test command is `make -j4 ci`. `.ci/run` installs the missing Debian
 tools and NumPy, fails if slang, SymbiYosys, eqy or the Verible formatter is
-missing, and then runs the test command. On a clean clone of commit ee10e8a
-with an empty HOME, `.ci/run` passed in 2,929 s on an 8-core, 24 GB machine
-beside other builds, above the half hour that CI aims at. 267 of the 275
-top-level runs pass, and the six listed failures fail with their text.
-`enc_stale_qpp_31` and `enc_stale_qpp_63` passed there and have since left
-`dv/tests/known_fail.txt`. Line coverage was 947 of 963 (98.34 %), branch
-coverage 1,740 of 1,760 (98.86 %), 89 of 89 cover points, and `make
-mutants` closed all 46 rows in 665 s at four jobs. Later commits changed
-only the README and comments and entries of the known-failure list.
+missing, and then runs the test command. On a clean clone of commit f9d01ed
+with an empty HOME, `.ci/run` passed in 3,397 s on an 8-core, 24 GB machine
+beside layout runs, above the half hour that CI aims at. 269 of the 275
+top-level runs pass, and the six listed failures fail with their text. Line
+coverage was 947 of 963 (98.34 %), branch coverage 1,742 of 1,762
+(98.86 %), 89 of 89 cover points, and `make mutants` closed all 46 rows in
+973 s at four jobs. Later commits changed the RTL in two places without a
+`.ci/run` of their own, the wiring of the own bank of engines 4 to 7 in
+`ptd_siso_array` (`make test-array` and `make test-siso` passed) and the
+next burst length of `ptd_dma_burst_gen` taken from the kept beat sum
+(`make test-dma` passed), besides layout files, kept reports and documents.
 
 The targets of `make ci` are listed below.
 
@@ -177,38 +179,47 @@ array as one engine, one row buffer, its boundary-metric pool and the rest
 of the array, and the extrinsic
 store as its sub-banks and its output sets.
 
-No piece has a layout kept under these port budgets. The table below is the
-output of `make -C syn pnr-report` on this release. Every kept layout is of
-an earlier tree and of the earlier port delays, so every row fails. The
-figures of those rows are the earlier results and are not sign-off of this
-release.
+The table below is the output of `make -C syn pnr-report` on the commit it
+names, which no later commit of this release changes for any piece. Four
+pieces pass, laid out under these port budgets on the tree in their row and
+kept unchanged since, which `scripts/equiv_piece.sh` shows for each
+(`eq` in the last column). The DMA write clients row is the layout under the
+budgets before the write-back and grant fixes of this release, and fails
+setup at WC by 170.7 ps. The DMA body was laid out under the budgets on tree
+cae2608 with every check met (setup +140.5 ps at WC, hold +19.7 ps at BC),
+but its proof against this release, after the grant fix in the clients that
+its elaboration reads, was not finished. Every other row is a layout of an
+earlier tree and of the earlier port delays, and its figures are not
+sign-off of this release.
 
 ```
-release 01afcea
+release f2f8eb2
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_ext_sets_flat         FAIL no kept reports
 ptd_siso_array_flat       FAIL no kept reports
+ptd_array_pool            FAIL no kept reports
+ptd_array_rowbuf          FAIL no kept reports
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
 ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_iter_ctrl_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_llr_store_flat        FAIL no kept reports
-ptd_ext_banks_flat        FAIL no kept reports
-ptd_csr_flat                  2362      2615      2615         0     717.6      24.9    1179.1      49.8   0b7dca7      0:22       3.5  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_csr_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
-ptd_output_flat               8776     13031     13031         0     976.3      13.1    1260.7      48.3   8e8d557      0:29       4.0  FAIL tree 8e8d557 is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_agu_table.sv ..., no proof from reset
-ptd_agu_body_flat         FAIL no kept reports
+ptd_ext_banks_flat            1162     10522     10522         0     617.7     101.9     656.6      51.4   fdb94be      0:21       5.3  pass eq 662680b
+ptd_csr_flat                  2795      3186      3186         0     344.3      35.9     651.7      51.5   6527068      0:11       2.5  pass eq 662680b
+ptd_output_flat               8776     12206     12206         0     398.6      48.3     623.9      50.7   fdb94be      0:33       4.3  pass eq 662680b
+ptd_agu_body_flat            21282     25525     25525         0     443.9      78.0     622.0      43.0   150bf60      0:44       7.8  FAIL tree 150bf60 is not the release, changed syn/budget/ptd_agu_body_flat.tcl rtl/ptd_derm_wb.sv rtl/ptd_dma_burst_gen.sv rtl/ptd_dma_rd_client.sv ..., no proof from reset
 ptd_derm_body_flat           19104     22361     22361         0     713.8     103.1    1055.9      49.8   02b03d8      0:28       7.5  FAIL tree 02b03d8 is not the release, changed syn/budget/ptd_derm_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_derm_bytes_flat          14983     14821     14821         0     874.7      55.0    1243.0      51.7   8e8d557      0:35       4.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_derm_bytes_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_derm_bytes_flat          14983     14874     14874         0     117.2      56.4     410.1      51.7   cae2608      1:07       5.2  pass eq 662680b
 ptd_derm_expand_flat         28219     27635     27635         0     336.9      99.1     848.2      47.7   34f589b      0:32       8.5  FAIL tree 34f589b is not the release, changed syn/budget/ptd_derm_expand_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_derm_wb_flat             27623     26935     26935         0     408.1      70.8     898.5      36.2   34f589b      0:44       8.3  FAIL tree 34f589b is not the release, changed syn/budget/ptd_derm_wb_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_dma_body_flat            27749     31060     31060         0     717.2      47.6    1030.9      20.6   34f589b      0:32      10.5  FAIL tree 34f589b is not the release, changed syn/budget/ptd_dma_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_dma_body_flat            28200     33847     33847         0     140.5      48.6     542.1      19.7   cae2608      1:36      10.8  FAIL tree cae2608 is not the release, changed rtl/ptd_derm_wb.sv rtl/ptd_dma_burst_gen.sv rtl/ptd_dma_rd_client.sv rtl/ptd_siso_array.sv ..., no proof from reset
 ptd_dma_rd_clients_flat      40016     46326     46326         0     573.3      59.8     914.9      29.3   8410342      0:46      16.2  FAIL tree 8410342 is not the release, changed syn/budget/ptd_dma_rd_clients_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_dma_wr_clients_flat      19316     24227     24227         0     370.0      70.6     869.0      10.8   40b4b8c      0:29       9.1  FAIL tree 40b4b8c is not the release, changed syn/budget/ptd_dma_wr_clients_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_encoder_body_flat        40345     43997     43997         0     350.8     102.7     830.0      50.5   8410342      0:51      15.8  FAIL tree 8410342 is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_bank_if.sv ..., no proof from reset
-ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  FAIL tree 34f589b is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_agu_table.sv ..., no proof from reset
-ptd_enc_seen                 24977     20814     20814         0     424.6     132.2     884.0      64.3   f74b011      0:31       8.8  FAIL tree f74b011 is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_bank_if.sv ..., no proof from reset
-ptd_enc_output_flat          31991     33003     33003         0     326.8      97.7     823.1      22.0   f74b011      0:34      11.8  FAIL tree f74b011 is not the release, changed syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv rtl/ptd_bank_if.sv ..., no proof from reset
+ptd_dma_wr_clients_flat      17834     24376     24376         0    -170.7      71.8      37.5       9.6   d227890      1:19       8.2  FAIL setup WC -170.7 ps; tree d227890 is not the release, changed syn/budget/ptd_dma_wr_clients_flat.tcl rtl/ptd_derm_wb.sv rtl/ptd_dma_burst_gen.sv rtl/ptd_dma_rd_client.sv ..., no proof from reset
+ptd_encoder_body_flat        40345     43997     43997         0     350.8     102.7     830.0      50.5   8410342      0:51      15.8  FAIL tree 8410342 is not the release, changed syn/budget/ptd_encoder_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  FAIL tree 34f589b is not the release, changed syn/budget/ptd_enc_core_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_enc_seen                 24977     20814     20814         0     424.6     132.2     884.0      64.3   f74b011      0:31       8.8  FAIL tree f74b011 is not the release, changed syn/budget/ptd_enc_seen.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_enc_output_flat          31991     33003     33003         0     326.8      97.7     823.1      22.0   f74b011      0:34      11.8  FAIL tree f74b011 is not the release, changed syn/budget/ptd_enc_output_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ```
 
 ## Known issues
@@ -336,7 +347,8 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   so the block itself does not reach this case. The DMA bench keeps the
   later writes of a stopping client to one burst.
 * Four pieces have never been laid out to the end. Their best figures, on
-  earlier trees and port delays, were these:
+  earlier trees and port delays, were these (the extrinsic output sets in
+  place of the whole store):
   - `ptd_llr_store` passed clock-tree synthesis on a 393 um die at 30 %
     (setup +62.1 ps after hold repair), and its detailed routing on the
     earlier 555 um die passed 19 GB and was stopped.
@@ -346,10 +358,8 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     sub-banks (1,162 cells, 48 macros) and output sets (42,771 cells, 128
     macros). The sub-banks diverged in global placement (GPL-0305) until
     their cells were padded by two sites for it and the core was shrunk to
-    the macro block. They were then laid out to the end on tree d11a16f
-    (setup +609.3 ps at WC, hold +51.5 ps at BC, 5.2 GB peak), before their
-    read data took its arrival of 0.25, so that layout is not of this
-    release. The output sets are not laid out.
+    the macro block, and are now laid out (table in the Layout section).
+    The output sets are not laid out.
   - `ptd_agu_table` passed clock-tree synthesis with its macros placed by
     script, with setup +189.0 ps after it.
   - `ptd_job_queue` was placed only, and its detailed routing had been
