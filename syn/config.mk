@@ -120,9 +120,7 @@ endif
 # enough for 8 of them side by side (214 um). Each macro takes its own leaf of
 # the clock tree. A default leaf buffer drove four clock pins of 25 fF each
 # and took about 170 ps at the fast corner, so the writes from flops into
-# those macros failed hold. The banks piece is nearly all macro area (13,300
-# of 13,600 um2 after synthesis), and at 24 % its core is about 235 um wide.
-# The sets piece at 27 % gets about 239 um for its 15,400 um2.
+# those macros failed hold.
 PTD_EXT_UNITS = ptd_ext_banks_flat ptd_ext_sets_flat
 ifneq ($(filter $(DESIGN_NAME),$(PTD_EXT_UNITS)),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
@@ -143,8 +141,18 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CORE_UTILIZATION                   = 60
 export CORE_ASPECT_RATIO                  = 0.48
 endif
+
+# The sets piece at 27 % had a square die of 260 um, and global routing used
+# 12 % of its resources. Its core is shrunk to leave about 8 um beside and
+# 13 um above and below the macro block, with the same zero overflow. Hold
+# repair keeps a margin, because the soft-output ports were left 2.6 ps short
+# at the fast corner after global routing without it.
 ifeq ($(DESIGN_NAME),ptd_ext_sets_flat)
-export CORE_UTILIZATION    = 27
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 0.75
+export HOLD_SLACK_MARGIN = 10
+endif
+ifeq ($(DESIGN_NAME),ptd_ext_sets_flat)
 export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_sets_macros.tcl
 endif
 
@@ -158,6 +166,12 @@ export GPL_ROUTABILITY_DRIVEN = 0
 # channel. The macro placer took more than 6 minutes for them on a loaded
 # machine, and with this placement global routing has no overflow.
 export MACRO_PLACEMENT_TCL    = $(PTD_ROOT)/syn/ptd_llr_store_macros.tcl
+# The macros stand in two rows of bank pairs in a wide core with about 5 um
+# around the block. In four-high columns on a die of 235 x 381 um the tail
+# registers were spread over the whole width between ports on both edges, and
+# the decode tail failed its pass-through budget by 135 ps.
+export CORE_UTILIZATION       = 68
+export CORE_ASPECT_RATIO      = 0.575
 endif
 
 # Hold repair works at the slow corner. The DMA write clients then failed hold

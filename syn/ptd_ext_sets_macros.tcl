@@ -95,3 +95,20 @@ for { set bank 0 } { $bank < 8 } { incr bank } {
   set x [expr { $hd_left + $bank * $hd_pitch }]
   place_pair $x $y $small_width $small_height $hd_channel {*}$column
 }
+
+# Ports
+# The set and word inputs of the two hard-decision read ports pass through
+# about fifteen levels of address logic to the port registers above the band
+# gap. Both ports take the middle of the top edge, the nearest edge to those
+# registers.
+proc port_names { pattern } {
+  set names {}
+  foreach port [get_ports $pattern] {
+    lappend names [get_full_name $port]
+  }
+  return $names
+}
+
+set middle [expr { ($core_left + $core_right) / 2.0 }]
+set_io_pin_constraint -pin_names [concat [port_names crc_rd_*] [port_names out_rd_*]] \
+  -region top:[expr { $middle - 40.0 }]-[expr { $middle + 40.0 }]
