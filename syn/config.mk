@@ -148,12 +148,10 @@ endif
 # repair keeps a margin, because the soft-output ports were left 2.6 ps short
 # at the fast corner after global routing without it.
 ifeq ($(DESIGN_NAME),ptd_ext_sets_flat)
-export CORE_UTILIZATION  = 45
-export CORE_ASPECT_RATIO = 0.75
-export HOLD_SLACK_MARGIN = 10
-endif
-ifeq ($(DESIGN_NAME),ptd_ext_sets_flat)
 export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_sets_macros.tcl
+export CORE_UTILIZATION    = 45
+export CORE_ASPECT_RATIO   = 0.75
+export HOLD_SLACK_MARGIN   = 10
 endif
 
 # The channel store is nearly all macro area with a few thousand cells along
@@ -166,12 +164,13 @@ export GPL_ROUTABILITY_DRIVEN = 0
 # channel. The macro placer took more than 6 minutes for them on a loaded
 # machine, and with this placement global routing has no overflow.
 export MACRO_PLACEMENT_TCL    = $(PTD_ROOT)/syn/ptd_llr_store_macros.tcl
-# The macros stand in two rows of bank pairs in a wide core with about 5 um
-# around the block. In four-high columns on a die of 235 x 381 um the tail
-# registers were spread over the whole width between ports on both edges, and
-# the decode tail failed its pass-through budget by 135 ps.
-export CORE_UTILIZATION       = 68
-export CORE_ASPECT_RATIO      = 0.575
+# The core is shrunk from a square of 393 um to a column with about 5 um beside
+# and 6 um above and below the macro block, which brings the read-back mux and
+# the load address paths within their budgets. The tail ports take one place on the left
+# edge, because with ports on both edges the tail registers spread over the
+# whole width and the decode tail failed its budget by 135 ps.
+export CORE_UTILIZATION       = 52
+export CORE_ASPECT_RATIO      = 1.63
 endif
 
 # Hold repair works at the slow corner. The DMA write clients then failed hold
