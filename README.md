@@ -361,8 +361,9 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     the macro block, and are now laid out (table in the Layout section).
     The output sets (232.5 by 174.8 um at 45 %) and the channel store
     (234.7 by 381.4 um at 52 %) now reach global routing without overflow.
-    The sets meet setup and hold after it by 2.1 ps and 9.2 ps. The store
-    fails its decode tail by 61.7 ps at WC, because `decode_half` selects
+    The sets meet setup and hold after it by 2.1 ps and 9.2 ps, and the store
+    fails its decode tail by 61.7 ps at WC (both timed by OpenSTA on the
+    global-routing result, with no make target of their own), because `decode_half` selects
     96 tail bits within the 0.10 of the period left to a pass-through and
     needs about 284 ps. Neither has been routed in detail, and a fit of
     detailed-routing peak against global wire length puts both well above
