@@ -3,5 +3,5 @@
 # =============================================================================
 set chain {
   chunk_valid* 0.40 chunk_region* 0.30 chunk_slot* 0.30 chunk_upper* 0.30
-  chunk_bank* 0.30 re 0.55 rbank* 0.55 rrow* 0.55 ncb* 0.50 done 0.80 start 0.65
+  chunk_bank* 0.30 re 0.55 rbank* 0.55 rrow* 0.55 ncb* 0.50 start 0.65
 }
