@@ -126,9 +126,6 @@ ifneq ($(filter $(DESIGN_NAME),$(PTD_EXT_UNITS)),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -macro_clustering_size 2 -macro_clustering_max_diameter 20
 endif
-ifeq ($(DESIGN_NAME),ptd_ext_banks_flat)
-export MACRO_PLACEMENT_TCL = $(PTD_ROOT)/syn/ptd_ext_banks_macros.tcl
-endif
 
 # The banks piece places 5,472 tie cells at its macro pins, 83 % of its
 # movable cells. Their small size sets a bin of 0.47 um in global placement,
@@ -137,6 +134,7 @@ endif
 # core is then shrunk to a wide strip 1.7 um larger than the macro block on
 # each side, because its logic sits in the channels.
 ifeq ($(DESIGN_NAME),ptd_ext_banks_flat)
+export MACRO_PLACEMENT_TCL                = $(PTD_ROOT)/syn/ptd_ext_banks_macros.tcl
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CORE_UTILIZATION                   = 60
 export CORE_ASPECT_RATIO                  = 0.48
@@ -166,9 +164,9 @@ export GPL_ROUTABILITY_DRIVEN = 0
 export MACRO_PLACEMENT_TCL    = $(PTD_ROOT)/syn/ptd_llr_store_macros.tcl
 # The core is shrunk from a square of 393 um to a column with about 5 um beside
 # and 6 um above and below the macro block, which brings the read-back mux and
-# the load address paths within their budgets. The tail ports take one place on the left
-# edge, because with ports on both edges the tail registers spread over the
-# whole width and the decode tail failed its budget by 135 ps.
+# the load address paths within their budgets. The tail ports take one place
+# on the left edge, because with ports on both edges the tail registers spread
+# over the whole width and the decode tail failed its budget by 135 ps.
 export CORE_UTILIZATION       = 52
 export CORE_ASPECT_RATIO      = 1.63
 endif
