@@ -4,7 +4,9 @@
 # The fetch tasks are k-induction proofs, which close at depth 3 with the
 # invariants of ptd_jq_formal. The other bounded depths are limited by run
 # time. Registers without a reset start at zero, which drops the unread
-# descriptor bits from the model.
+# descriptor bits from the model. cpl4 holds the completion writer's jobs-ahead
+# input high, as in a long stream, and the completion tasks on a ring of two
+# leave it free.
 
 [tasks]
 fetch2
@@ -39,7 +41,7 @@ fetch2: read_slang --top ptd_jq_formal -G RING_LOG=1 ptd_pkg.sv ptd_csr_if.sv pt
 fetch4: read_slang --top ptd_jq_formal -G RING_LOG=2 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_formal_calm.sv ptd_jq_formal.sv
 fetch_live2: read_slang --top ptd_jq_formal -G RING_LOG=1 -G LIVE=1 -G CALM_BY=6 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_formal_calm.sv ptd_jq_formal.sv
 cpl2: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=1 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_formal_calm.sv ptd_jq_cpl_formal.sv
-cpl4: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=2 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_formal_calm.sv ptd_jq_cpl_formal.sv
+cpl4: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=2 -G AHEAD_HIGH=1 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_formal_calm.sv ptd_jq_cpl_formal.sv
 cpl_live2: read_slang --top ptd_jq_cpl_formal -G CPL_LOG=1 -G LIVE=1 ptd_pkg.sv ptd_dma_wr_if.sv ptd_ram_1r1w.sv ptd_jq_complete.sv ptd_formal_calm.sv ptd_jq_cpl_formal.sv
 hierarchy
 proc

@@ -11,14 +11,16 @@ module ptd_jq_cpl_formal
     parameter int unsigned DRAIN_FIRST = 16,
     parameter int unsigned DRAIN_NEXT  = 4,
     parameter int unsigned CPL_SLOTS   = 2,
-    parameter int unsigned CPL_BURST   = 2
+    parameter int unsigned CPL_BURST   = 2,
+    parameter bit          AHEAD_HIGH  = 1'b0
 ) (
     input logic clk,
 
-    // finished jobs of the decode and encode paths
+    // finished jobs of the decode and encode paths, and whether more are ahead
     input logic [1:0]      offer,
     input logic [1:0][7:0] offer_status,
     input logic [1:0][1:0] offer_tag,
+    input logic            ahead,
 
     // software
     input logic cpl_config,
@@ -153,6 +155,12 @@ module ptd_jq_cpl_formal
     else if (cpl_take) cpl_cons <= (cpl_cons + 1'b1) & CPL_LOG'(CPL_MASK);
   end
 
+  // Jobs ahead are free, or held high as in a long stream, where a partial
+  // write waits for the write in flight
+  logic jobs_ahead;
+
+  assign jobs_ahead = AHEAD_HIGH || ahead;
+
   ptd_jq_complete #(
       .SOURCES      (SOURCES),
       .CPL_SLOTS    (CPL_SLOTS),
@@ -178,6 +186,7 @@ module ptd_jq_cpl_formal
       .record_index (record_index),
       .take_slot    (take_slot),
       .records_held (records_held),
+      .jobs_ahead   (jobs_ahead),
       .cpl_wr       (cpl_wr.client)
   );
 

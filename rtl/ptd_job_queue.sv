@@ -208,6 +208,7 @@ module ptd_job_queue
 
   ring_idx_t                           take_slot;
   logic      [$clog2(CPL_SLOTS+1)-1:0] records_held;
+  logic                                jobs_ahead;
 
   ptd_jq_complete #(
       .SOURCES      (SOURCES),
@@ -234,6 +235,7 @@ module ptd_job_queue
       .record_index (record_index),
       .take_slot    (take_slot),
       .records_held (records_held),
+      .jobs_ahead   (jobs_ahead),
       .cpl_wr       (cpl_wr)
   );
 
@@ -277,5 +279,13 @@ module ptd_job_queue
   end
 
   assign regs.busy = inflight != '0;
+
+  // A descriptor counted here without a taken record is a job still ahead of
+  // the completion writer. The flag is registered to keep the count off the
+  // write decision, and a stale value only moves a partial write by a cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) jobs_ahead <= 1'b0;
+    else jobs_ahead <= inflight != INFLIGHT_W'(records_held);
+  end
 
 endmodule

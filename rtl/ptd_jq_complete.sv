@@ -40,6 +40,9 @@ module ptd_jq_complete
     output ring_idx_t                           take_slot,
     output logic      [$clog2(CPL_SLOTS+1)-1:0] records_held,
 
+    // a job of the block is not yet taken
+    input logic jobs_ahead,
+
     ptd_dma_wr_if.client cpl_wr
 );
 
@@ -181,28 +184,15 @@ module ptd_jq_complete
   // ===========================================================================
   // Write decision
   // ===========================================================================
-  // A write starts at once when nothing is in flight. Otherwise it waits
-  // for a full burst, the ring end or a 4 KiB boundary, so that records share
-  // bursts when they arrive faster than one write round trip. A partial burst
-  // also goes once no job has been taken for QUIET_CYCLES, which is longer
-  // than the job period of an encode stream, so the tail of a stream is not
-  // held for a whole write round trip.
+  // A write starts at once when nothing is in flight. While one is in flight
+  // and jobs are still ahead, the next waits for a full burst, the ring end or
+  // a 4 KiB boundary, so the records taken during a round trip share one write
+  // and a stream holds one write burst of the DMA. With no job ahead the
+  // waiting records go at once, so the end of a stream is not held for a
+  // round trip.
   //
   // A write never crosses a 4 KiB boundary, so the DMA never splits it and
   // each write is one burst with its own response.
-  localparam int unsigned QUIET_CYCLES = 48;
-  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
-
-  logic [QUIET_W-1:0] quiet;
-  logic               quiet_done;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || take) quiet <= '0;
-    else if (!quiet_done) quiet <= quiet + 1'b1;
-  end
-
-  assign quiet_done = quiet == QUIET_W'(QUIET_CYCLES);
-
   localparam int unsigned PAGE_RECORDS = 4096 / CPL_BYTES;
   localparam int unsigned PAGE_REC_W = $clog2(PAGE_RECORDS);
 
@@ -234,7 +224,7 @@ module ptd_jq_complete
 
   assign start = !hold && !fail_taken && waiting != '0 &&
       in_flight != XFILL_W'(CPL_TRANSFERS) && !req_pending && data_left == '0 &&
-      (in_flight == '0 || quiet_done || burst == BURST_W'(CPL_BURST) ||
+      (in_flight == '0 || !jobs_ahead || burst == BURST_W'(CPL_BURST) ||
        RING_IDX_W'(burst) == to_end || (PAGE_REC_W + 1)'(burst) == to_page);
 
   // ===========================================================================
