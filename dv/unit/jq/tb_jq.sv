@@ -173,6 +173,11 @@ module tb_jq
   int         cpl_fail_plan     [$];
   bit         fail_next_multi;
   int         page_starts;
+  int         done_gap;
+  int         last_done         [2];
+  int         partial_beside;
+  int         full_beside;
+  int         cpl_writes;
 
   function automatic void clear_model();
     for (int ring = 0; ring < 2; ring++) begin
@@ -201,6 +206,8 @@ module tb_jq
     wr_wait_extra     = 0;
     cpl_fail_plan.delete();
     fail_next_multi = 0;
+    done_gap        = 0;
+    last_done       = '{0, 0};
     for (int ring = 0; ring < 2; ring++) begin
       rd_log_first[ring].delete();
       rd_log_count[ring].delete();
@@ -438,9 +445,11 @@ module tb_jq
     return pipe[ring].size() < PIPE_DEPTH && $urandom_range(0, 3) != 0;
   endfunction
 
-  // The oldest job leaves after its latency, in every second cycle on average
+  // The oldest job leaves after its latency, in every second cycle on average,
+  // and at least done_gap cycles after the job before it
   function automatic bit stage_release(int ring);
-    return pipe[ring].size() != 0 && pipe[ring][0].release_cycle <= cycle && $urandom_range(0, 1);
+    return pipe[ring].size() != 0 && pipe[ring][0].release_cycle <= cycle &&
+        cycle >= last_done[ring] + done_gap && $urandom_range(0, 1);
   endfunction
 
   for (genvar ring = 0; ring < 2; ring++) begin : g_stage
@@ -466,6 +475,7 @@ module tb_jq
               stage_done[ring].valid <= 1'b1;
               stage_done[ring].job   <= finish(ring, pipe[ring][0].job);
               pipe[ring][0].release_cycle = 1 << 30;
+              last_done[ring] = cycle;
             end else begin
               stage_done[ring].valid <= 1'b0;
             end
@@ -569,6 +579,16 @@ module tb_jq
       fail($sformatf("record write at %h of %0d bytes crosses a 4 KiB boundary", addr, len));
     end
     if (addr % PAGE_BYTES == 0 && entry.first != 0) page_starts++;
+    // A write short of eight records, the ring end and a page end goes beside
+    // an open write only once no job is left in a stage
+    if (entry.count < 8 && entry.first + entry.count != (1 << cpl_size) &&
+        (addr + len) % PAGE_BYTES != 0 && wr_queue.size() != 0) begin
+      if (pipe[0].size() + pipe[1].size() != 0) begin
+        fail($sformatf("write of %0d records beside an open write, jobs in a stage", entry.count));
+      end
+      partial_beside++;
+    end
+    if (entry.count == 8 && wr_queue.size() != 0) full_beside++;
     // A write can start in the cycle of the failing response. It belongs to
     // the failed round, and only the first write after the round is a retry.
     if (wr_hold && wr_queue.size() != 0) begin
@@ -587,6 +607,7 @@ module tb_jq
       end
     end
     wr_queue.push_back(entry);
+    cpl_writes++;
     if (wr_queue.size() > wr_max_open) wr_max_open = wr_queue.size();
   endfunction
 
@@ -1582,6 +1603,42 @@ module tb_jq
              wr_max_open, wr_err_count);
   endtask
 
+  // Records share the write after the one in flight while completions
+  // trickle in, a full burst goes beside an open write, and the last records
+  // of a stream go beside the write in flight
+  task automatic test_cpl_share();
+    int writes;
+    configure_rings(4, 4, 5);
+    inject_dma_errors = 0;
+    wr_wait_extra     = 500;
+    done_gap          = 100;
+    partial_beside    = 0;
+    writes            = cpl_writes;
+    enable_both();
+    for (int n = 0; n < 12; n++) submit(0, legal_job(0), 0, n == 11);
+    drain("records trickling in");
+    if (partial_beside == 0) fail("the last records waited for the write in flight");
+    if (cpl_writes - writes > 6) fail("trickled records did not share writes");
+    $display("12 trickled records in %0d writes, %0d of them beside an open write",
+             cpl_writes - writes, partial_beside);
+
+    done_gap     = 0;
+    full_beside  = 0;
+    hold_decoder = 1;
+    hold_encoder = 1;
+    for (int n = 0; n < 20; n++) submit(n % 2, legal_job(n % 2), 0, n >= 18);
+    wait_cycles(600);
+    wr_wait_extra   = 300;
+    fast_downstream = 1;
+    hold_decoder    = 0;
+    hold_encoder    = 0;
+    drain("records in a burst");
+    if (full_beside == 0) fail("no full record write went beside an open write");
+    wr_wait_extra     = 0;
+    fast_downstream   = 0;
+    inject_dma_errors = 1;
+  endtask
+
   // Reset asserted for three cycles, with the model cleared
   task automatic enter_reset();
     rst_n <= 1'b0;
@@ -1751,6 +1808,7 @@ module tb_jq
     test_cpl_full_inflight();
     test_cpl_page();
     test_cpl_error_inflight();
+    test_cpl_share();
     test_reset_queues_full();
     test_cpl_lock();
     test_reset_in_traffic();
