@@ -149,14 +149,17 @@ stored in a 16-entry ``ptd_ram_1r1w``.
 A write covers the waiting records from the issue pointer, at most eight and
 never past the ring end or a 4 KiB boundary, so the DMA never splits it and
 every write has one response. It starts at once when no record write is in
-flight, and otherwise when eight records wait, when they reach the ring end
-or the boundary, or when no job has been taken for 48 cycles. Records
-therefore share bursts when they arrive faster than one write round trip,
-and the last records of a stream are not held for a whole round trip. The 48
-cycles exceed the 33-cycle job period of a K = 504 encode stream. Responses
-return in request order. An OKAY response retires the write's records one per
-cycle, advancing CPL_PROD and strobing ``ptd_jq_irq``, so interrupts count
-only records whose write has been acknowledged.
+flight. While one is in flight, the next starts when eight records wait, when
+they reach the ring end or the boundary, or when no job is ahead of the
+writer. A job is ahead from its descriptor read until its token is taken.
+``ptd_job_queue`` flags this when its count of descriptors in flight exceeds
+the records held, one cycle late because the flag is registered. In a stream
+the records taken during one write round trip therefore share the next
+write, so the stream holds one write burst for its records, and the last
+records go as soon as they are taken. Responses return in request order. An
+OKAY response retires the write's records one per cycle, advancing CPL_PROD
+and strobing ``ptd_jq_irq``, so interrupts count only records whose write has
+been acknowledged.
 
 A failed response sets CPL_ERR with the first record of that write and stops
 new writes. Responses of writes issued before the retry are collected and
@@ -168,8 +171,8 @@ record from there is written again unchanged.
 ----------
 
 The supply rates of the job queue behind a 200-cycle memory are listed below
-against the encode stream at K = 504 and E = 531, which needs one job every
-33.2 cycles.
+against an encode stream at E = 480, which needs one job every 30 cycles for
+16 bits per cycle.
 
 ==========================  ==========================================  ======
 Step                        Rate                                        Cycles
@@ -180,15 +183,16 @@ Descriptor reads            16 descriptors per round trip of about       15
 Reader                      four row reads and one hand-over             5
 Checks                      3 checkers, at most 32 cycles each           11
 Hand-over and record take   one per cycle                                1
-Record writes               one write per round trip in steady state     35
-                            (about six records)
+Record writes               one write of up to eight records per         26
+                            round trip of about 210 cycles
 ==========================  ==========================================  ======
 
-With at most 8 write bursts outstanding and about 211 cycles per write, the
-block can start a write burst every 26 cycles. The encoder output needs one
-burst per job, and one record burst per job would add a second and cap the
-stream near 10 bits per cycle. Shared record bursts need about one burst per
-round trip, which leaves the total at one burst every 28.5 cycles.
+The DMA keeps at most 8 write bursts open, each for about 210 cycles from its
+grant to its response. The record writes of a stream hold one of them, which
+leaves 7 for the encoder output, about one job every 30 cycles. Each further
+record burst in flight would cost the output one job per round trip, which is
+why a partial record write waits while jobs are ahead. The rates of the
+E = 480 streams over buffer placements are measured by ``make enc-sweep``.
 
 Decode jobs ask far less of the job queue. The stream of 64 decode jobs at
 K = 40 and eight iterations (``stream_k40``, reported without a target) and

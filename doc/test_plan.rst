@@ -1239,8 +1239,9 @@ Stop conditions, statistics and CRC            10       ``early_stop_crc``, ``st
                                                         ``dec_stop_stats``, ``test-array``
 Encoder function                               11       Model cases (``encode_mix``,
                                                         ``corner_enc_edges``), ``test-enc``
-Encode rate of 16 bits per cycle               11       ``enc_stream_*`` (``enc_stream_k96`` known
-                                                        failure)
+Encode rate of 16 bits per cycle               11       ``enc_stream_*``, ``enc_place_*``,
+                                                        ``test_cpl_share`` of ``tb_jq`` (record writes
+                                                        of a stream share one burst), ``enc-sweep``
 Encode record after its own output write       11       ``cpl_after_data``
 Failed encode transfers                        11       ``stream_enc_faults``, ``dma_err_each_kind``,
                                                         ``+check_job_xfers`` runs
