@@ -1516,7 +1516,10 @@ register write per cycle and only where the register file accepts it
 (section 3.3 of the interface specification). The read and write ports
 accept requests and data and return beats and responses after any delay,
 and any read beat or write response can be SLVERR or DECERR. The paths take
-tokens and offer finished jobs, with any status, whenever they choose.
+tokens and offer finished jobs, with any status, whenever they choose. The
+jobs-ahead input of ``ptd_jq_complete`` is free in ``cpl2`` and
+``cpl_live2``. ``cpl4`` holds it high, as in a long stream, because with it
+free bmc3 did not reach depth 25 within the 1,200 s limit of ``make formal``.
 
 Every descriptor is one of four kinds, chosen freely as software writes it.
 All four are otherwise a legal job at K = 40 with memory 3, polynomials 13
@@ -1760,9 +1763,10 @@ Task               Harness       Ring        Engine       Depth     Time (s)
 ``cpl_live2``      completion    2           pdr          any       135
 =================  ============  ==========  ===========  ========  ========
 
-With ``a_fetch_mask`` added, the six tasks passed again, run one at a time
-(``fetch2`` 9 s, ``fetch4`` 13 s, ``fetch_live2`` 34 s, ``cpl2`` 29 s,
-``cpl4`` 15 s and ``cpl_live2`` 69 s).
+With ``a_fetch_mask`` and the jobs-ahead input of the completion writer
+added, the six tasks passed again, run one at a time (``fetch2`` 11 s,
+``fetch4`` 13 s, ``fetch_live2`` 40 s, ``cpl2`` 19 s, ``cpl4`` 27 s and
+``cpl_live2`` 44 s).
 
 The fetch tasks hold at every depth. SymbiYosys checks the first three cycles
 from reset, then shows that any three consecutive cycles that meet every
