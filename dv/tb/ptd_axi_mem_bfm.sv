@@ -63,6 +63,7 @@ module ptd_axi_mem_bfm
     logic [63:0]     due;
     logic [31:0]     order;
     logic [1:0]      forced;
+    logic [63:0]     asked;
   } burst_t;
 
   typedef struct packed {
@@ -78,8 +79,10 @@ module ptd_axi_mem_bfm
     logic [63:0]     when;
   } ar_log_t;
 
-  // Cycle and size of each write response, in order per ID
+  // Cycle of the address, cycle of the response and size of each write
+  // burst, in order per ID
   typedef struct packed {
+    logic [63:0] asked;
     logic [63:0] when;
     logic [8:0]  beats;
   } b_log_t;
@@ -481,6 +484,7 @@ module ptd_axi_mem_bfm
         burst.due    = cycle + 64'(pick_latency(rd_latency_min, rd_latency_max));
         burst.order  = order_counter;
         burst.forced = count_error(1'b0, arid);
+        burst.asked  = cycle;
         order_counter++;
         rd_queue[arid].push_back(burst);
         rd_bursts[arid]++;
@@ -635,6 +639,7 @@ module ptd_axi_mem_bfm
         burst.due    = 0;
         burst.order  = order_counter;
         burst.forced = count_error(1'b1, awid);
+        burst.asked  = cycle;
         order_counter++;
         aw_queue.push_back(burst);
         aw_accepted++;
@@ -660,7 +665,8 @@ module ptd_axi_mem_bfm
         b_count[bid]++;
         last_b_cycle[bid] = cycle;
         last_b_resp[bid]  = bresp;
-        b_log[bid].push_back('{when: cycle, beats: b_queue[bid][0].beats});
+        b_log[bid].push_back('{asked: b_queue[bid][0].asked, when: cycle,
+                             beats: b_queue[bid][0].beats});
         void'(b_queue[bid].pop_front());
         wr_outstanding--;
       end

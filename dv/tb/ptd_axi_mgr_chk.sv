@@ -29,6 +29,7 @@ module ptd_axi_mgr_chk
   localparam int unsigned OPEN_WAIT = 2000;
   localparam int unsigned DESC_READS = 4;
   localparam int unsigned DESC_READ_BEATS = 8 * DESC_BEATS;
+  localparam int unsigned WRITE_RECORDS = 8;
 
   localparam int unsigned READ_SLOTS = 4;
   localparam int unsigned SLOT_INPUT = 0;
@@ -532,6 +533,23 @@ module ptd_axi_mgr_chk
   // ===========================================================================
   // Address channels
   // ===========================================================================
+  // A record write carries up to eight records and stays inside the
+  // completion ring. The ring is the driver's copy of the set-up, reached by
+  // upward name lookup. Its base and size change only while no record is in
+  // flight, so the copy holds for every record write.
+  function automatic void check_record_write(input string name, input longint unsigned addr,
+                                             input int unsigned beats);
+    longint unsigned base = u_drv.cpl_base;
+    longint unsigned ring_end = base + (longint'(CPL_BYTES) << u_drv.cpl_log2);
+    if (beats > WRITE_RECORDS) begin
+      fail($sformatf("%s: record write of more than %0d records", name, WRITE_RECORDS));
+    end
+    if (addr < base || addr + longint'(beats) * CPL_BYTES > ring_end) begin
+      fail($sformatf(
+           "%s: record write outside the completion ring %012h to %012h", name, base, ring_end));
+    end
+  endfunction
+
   // Checks one accepted burst against the transfer of its ID and returns the
   // byte range of the buffer it belongs to (zero when unknown)
   function automatic void take_burst(input int unsigned dir, input int unsigned id,
@@ -567,6 +585,7 @@ module ptd_axi_mgr_chk
     if (dir == WR && id == WID_CPL && addr % STRB_W != 0) begin
       fail($sformatf("%s: record write not on a record boundary", name));
     end
+    if (dir == WR && id == WID_CPL) check_record_write(name, addr, beats);
 
     if (!is_data(dir, id)) begin
       issued[dir][id].push_back('{32'd0, 9'(beats), addr});

@@ -411,6 +411,114 @@ module ptd_tb_driver
     for (int n = first_record; n < records; n++) bits += job_bits[n];
   endfunction
 
+  // ===========================================================================
+  // Write bursts of the performance window
+  // ===========================================================================
+  // Each write burst counts as outstanding from the cycle of its AW handshake
+  // to that of its B handshake, both included, as the memory model counts it.
+  // A burst still open at the end of the run counts to the end of the window.
+  function automatic void burst_spans(input bit records_only, ref longint unsigned starts[$],
+                                      ref longint unsigned stops[$]);
+    for (int id = 0; id < $size(u_mem.b_log); id++) begin
+      if (records_only && id != WID_CPL) continue;
+      foreach (u_mem.b_log[id][n]) begin
+        starts.push_back(u_mem.b_log[id][n].asked);
+        stops.push_back(u_mem.b_log[id][n].when);
+      end
+      foreach (u_mem.b_queue[id][n]) begin
+        starts.push_back(u_mem.b_queue[id][n].asked);
+        stops.push_back('1);
+      end
+    end
+    foreach (u_mem.aw_queue[n]) begin
+      if (records_only && u_mem.aw_queue[n].id != WID_CPL) continue;
+      starts.push_back(u_mem.aw_queue[n].asked);
+      stops.push_back('1);
+    end
+  endfunction
+
+  // Mean and peak of the bursts outstanding in the cycles from first to
+  // before last. The count rises only at an AW handshake, so the peak is
+  // found at the window start or at one of those.
+  function automatic void outstanding(input bit records_only, input longint unsigned first,
+                                      input longint unsigned last, output real mean,
+                                      output int unsigned peak);
+    longint unsigned starts   [$];
+    longint unsigned stops    [$];
+    longint unsigned busy = 0;
+    longint unsigned at;
+    int unsigned     count;
+    burst_spans(records_only, starts, stops);
+    peak = 0;
+    foreach (starts[n]) begin
+      longint unsigned low = starts[n] > first ? starts[n] : first;
+      longint unsigned high = stops[n] < last ? stops[n] + 1 : last;
+      if (high > low) busy += high - low;
+    end
+    mean = last > first ? real'(busy) / real'(last - first) : 0.0;
+    for (int c = -1; c < starts.size(); c++) begin
+      at = c < 0 ? first : starts[c];
+      if (at < first || at >= last) continue;
+      count = 0;
+      foreach (starts[n]) count += int'(starts[n] <= at && stops[n] >= at);
+      if (count > peak) peak = count;
+    end
+  endfunction
+
+  // Write bursts of each client kind and records per record burst over the
+  // run, bursts outstanding over the window of the rate
+  function automatic void report_writes(input longint unsigned first, input longint unsigned last);
+    int unsigned records = 0;
+    int unsigned fewest = 0;
+    int unsigned single = 0;
+    int unsigned others = 0;
+    int unsigned peak;
+    int unsigned record_peak;
+    real         mean;
+    real         record_mean;
+    string       line;
+    int unsigned record_writes = u_mem.b_log[WID_CPL].size();
+    foreach (u_mem.b_log[WID_CPL][n]) begin
+      int unsigned beats = int'(u_mem.b_log[WID_CPL][n].beats);
+      records += beats;
+      single += int'(beats == 1);
+      if (n == 0 || beats < fewest) fewest = beats;
+    end
+    for (int id = 0; id < $size(u_mem.wr_bursts); id++) begin
+      if (id != WID_CPL && id != WID_ENC) others += u_mem.wr_bursts[id];
+    end
+    outstanding(1'b0, first, last, mean, peak);
+    outstanding(1'b1, first, last, record_mean, record_peak);
+    line = $sformatf(
+        "PERF_WR %s record_bursts=%0d output_bursts=%0d other_bursts=%0d",
+        test_name,
+        u_mem.wr_bursts[WID_CPL],
+        u_mem.wr_bursts[WID_ENC],
+        others
+    );
+    line = {
+      line,
+      $sformatf(
+          " records=%0d records_min=%0d records_mean=%0.2f single_record=%0d",
+          records,
+          fewest,
+          record_writes == 0 ? 0.0 : real'(records) / real'(record_writes),
+          single
+      )
+    };
+    line = {
+      line,
+      $sformatf(
+          " outstanding_mean=%0.2f outstanding_max=%0d record_outstanding_mean=%0.2f",
+          mean,
+          peak,
+          record_mean
+      ),
+      $sformatf(" record_outstanding_max=%0d", record_peak)
+    };
+    $display("%s", line);
+  endfunction
+
   // Prints the performance line and returns how it misses the limits given
   // by plusargs, empty when it meets them
   function automatic string report_perf();
@@ -428,6 +536,7 @@ module ptd_tb_driver
     if (cycles == 0) fail("empty performance window");
     rate = real'(bits) / real'(cycles);
     $display("PERF %s cycles=%0d bits=%0d bits_per_cycle=%0.3f", test_name, cycles, bits, rate);
+    report_writes(last_b - cycles, last_b);
     if ($value$plusargs("perf_min_rate=%f", min_rate) && rate < min_rate) begin
       return $sformatf("%0.3f bits per cycle, below %0.3f", rate, min_rate);
     end
