@@ -3,7 +3,8 @@
 # run_enc_sweep.sh : encode stream rate over buffer placements
 # =============================================================================
 # Usage: run_enc_sweep.sh SEEDS BUILD. Every enc_place_* case runs once per
-# placement seed (placement_01 onwards) and the rate range of each is printed.
+# placement seed (placement_01 onwards). The rate range of each is printed
+# with the range of its record-write statistics.
 set -u
 seeds=$1
 build=$2
@@ -37,17 +38,43 @@ TOP_OUT=$out/top TOP_JOBS=${TOP_JOBS:-2} dv/tb/run_top.sh "$list" "$build" > "$o
 status=$?
 grep -v '^PERF' "$out/runs.txt" | grep -v '^PASS'
 
-# Rate range of each size
-printf '%-16s %5s %8s %8s %6s\n' case runs min max below
+# Rate range of each size, with its slowest placement
+printf '%-16s %5s %8s %8s %6s  %s\n' case runs min max below slowest
 for size in "${sizes[@]}"; do
   grep -h "^PERF ${size}_placement_" "$out"/top/"${size}"_placement_*.result 2> /dev/null |
-    sed 's/.*bits_per_cycle=//' |
+    sed 's/.*PERF [^ ]*_\(placement_[0-9]*\) .*bits_per_cycle=/\1 /' |
     awk -v size="$size" -v seeds="$seeds" '
-      { rate = $1 + 0; runs++; below += rate < 16
-        if (runs == 1 || rate < low) low = rate
+      { rate = $2 + 0; runs++; below += rate < 16
+        if (runs == 1 || rate < low) { low = rate; slowest = $1 }
         if (runs == 1 || rate > high) high = rate }
-      END { printf "%-16s %5d %8.3f %8.3f %6d\n", size, runs, low, high, below
+      END { printf "%-16s %5d %8.3f %8.3f %6d  %s\n", size, runs, low, high, below, slowest
             exit (runs != seeds || below != 0) }' || status=1
+done
+
+# Record writes of each size, least to most over the placements: record
+# bursts, single-record bursts, records per burst, and record and all write
+# bursts outstanding over the window of the rate
+echo
+printf '%-16s %9s %9s %11s %11s %9s %11s %9s\n' case bursts single per_burst rec_mean \
+  rec_max wr_mean wr_max
+for size in "${sizes[@]}"; do
+  grep -h "^PERF_WR ${size}_placement_" "$out"/top/"${size}"_placement_*.result 2> /dev/null |
+    awk -v size="$size" '
+      function range(key, form) {
+        return sprintf(form "-" form, low[key], high[key])
+      }
+      { for (n = 3; n <= NF; n++) {
+          split($n, pair, "="); key = pair[1]; value = pair[2] + 0
+          if (!(key in low) || value < low[key]) low[key] = value
+          if (!(key in high) || value > high[key]) high[key] = value
+        }
+        runs++ }
+      END { if (runs == 0) { printf "%-16s no statistics\n", size; exit 1 }
+            printf "%-16s %9s %9s %11s %11s %9s %11s %9s\n", size,
+              range("record_bursts", "%d"), range("single_record", "%d"),
+              range("records_mean", "%.2f"), range("record_outstanding_mean", "%.2f"),
+              range("record_outstanding_max", "%d"), range("outstanding_mean", "%.2f"),
+              range("outstanding_max", "%d") }' || status=1
 done
 [ $status -eq 0 ] && echo "enc-sweep: every placement at 16 bits per cycle or more"
 exit $status
