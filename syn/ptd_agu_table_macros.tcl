@@ -58,13 +58,7 @@ for { set bank 0 } { $bank < $banks } { incr bank } {
 # Ports
 # The table load and its check take the bottom edge and the lane reads the
 # top edge, next to their logic.
-proc port_names { pattern } {
-  set names {}
-  foreach port [get_ports $pattern] {
-    lappend names [get_full_name $port]
-  }
-  return $names
-}
+source [file join [file dirname [info script]] ptd_port_names.tcl]
 
 set_io_pin_constraint -pin_names [concat [port_names table_rd_*] [port_names load_*]] \
   -region bottom:*

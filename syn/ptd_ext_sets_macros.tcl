@@ -101,13 +101,7 @@ for { set bank 0 } { $bank < 8 } { incr bank } {
 # about fifteen levels of address logic to the port registers above the band
 # gap. Both ports take the middle of the top edge, the nearest edge to those
 # registers.
-proc port_names { pattern } {
-  set names {}
-  foreach port [get_ports $pattern] {
-    lappend names [get_full_name $port]
-  }
-  return $names
-}
+source [file join [file dirname [info script]] ptd_port_names.tcl]
 
 set middle [expr { ($core_left + $core_right) / 2.0 }]
 set_io_pin_constraint -pin_names [concat [port_names crc_rd_*] [port_names out_rd_*]] \

@@ -52,13 +52,7 @@ foreach entry $columns {
 # pass-through path of a tenth of the period. Its ports and the tail load take
 # the left edge beside the middle row gap, so that the registers and the mux
 # sit together next to them.
-proc port_names { pattern } {
-  set names {}
-  foreach port [get_ports $pattern] {
-    lappend names [get_full_name $port]
-  }
-  return $names
-}
+source [file join [file dirname [info script]] ptd_port_names.tcl]
 
 set middle     [expr { $bottom + 2 * $macro_height + 1.5 * $row_gap }]
 set tail_ports [lsort -unique [concat decode_half [port_names decode_tail*] \
