@@ -3,7 +3,8 @@
 // =============================================================================
 
 // One read per bank per cycle from the half being decoded, data one cycle
-// after the request.
+// after the request. The tail LLRs of a half are valid one cycle after half
+// names it.
 interface ptd_llr_rd_if;
   import ptd_pkg::*;
 

@@ -106,7 +106,8 @@ module ptd_llr_store
   // ===========================================================================
   // Tail LLRs
   // ===========================================================================
-  logic [HALVES-1:0][TAIL_LLRS-1:0][LLR_IN_W-1:0] tail_q;
+  logic [   HALVES-1:0][TAIL_LLRS-1:0][LLR_IN_W-1:0] tail_q;
+  logic [TAIL_LLRS-1:0][ LLR_IN_W-1:0]               decode_tail_q;
 
   always_ff @(posedge clk) begin
     if (load.tail_we) begin
@@ -114,6 +115,12 @@ module ptd_llr_store
     end
   end
 
-  assign decode.tail = tail_q[decode.half];
+  // Registered to keep decode.half off the output paths, so the tail follows
+  // a change of half one cycle late
+  always_ff @(posedge clk) begin
+    decode_tail_q <= tail_q[decode.half];
+  end
+
+  assign decode.tail = decode_tail_q;
 
 endmodule

@@ -238,15 +238,18 @@ module ptd_array_tb;
   logic [CH_DATA_W-1:0]                ch_mem    [2] [CH_BANKS][CH_ROWS];
   logic [TAIL_LLRS-1:0][ LLR_IN_W-1:0] tail_mem  [2];
   logic [ CH_BANKS-1:0][CH_DATA_W-1:0] ch_data_q;
+  logic [TAIL_LLRS-1:0][ LLR_IN_W-1:0] tail_q;
 
+  // Tail one cycle after the half, as in the store
   always_ff @(posedge clk) begin
     for (int b = 0; b < CH_BANKS; b++) begin
       if (llr.re[b]) ch_data_q[b] <= ch_mem[llr.half][b][llr.row[b]];
     end
+    tail_q <= tail_mem[llr.half];
   end
 
   assign llr.data = ch_data_q;
-  assign llr.tail = tail_mem[llr.half];
+  assign llr.tail = tail_q;
 
   task automatic load_half(job_case c, logic h);
     int steps;
