@@ -48,10 +48,10 @@ foreach entry $columns {
 }
 
 # Ports
-# The decode tail is a mux of the tail registers selected by decode_half, a
-# pass-through path of a tenth of the period. Its ports and the tail load take
-# the left edge beside the middle row gap, so that the registers and the mux
-# sit together next to them.
+# The decode tail is a mux of the tail registers selected by decode_half into
+# the output register, 96 bits wide. Its ports and the tail load take the left
+# edge beside the middle row gap, so that the registers and the mux sit
+# together next to them.
 source [file join [file dirname [info script]] ptd_port_names.tcl]
 
 set middle     [expr { $bottom + 2 * $macro_height + 1.5 * $row_gap }]

@@ -7,5 +7,5 @@ set chain {
   *u_rowbuf.read_* 0.20 *u_rowbuf.ls* 0.47 *u_rowbuf.land_data* 0.62
   *u_pool.constituent 0.20 *u_pool.edge_copy 0.20 *u_pool.first_run 0.20
   *u_pool.tail_beta* 0.20
-  llr_half 0.30 ext_wr_addr* 0.45 ext_wr_idle 0.35
+  ext_wr_addr* 0.45 ext_wr_idle 0.35
 }
