@@ -87,6 +87,8 @@ Manager checker      Write strobes cover exactly the bytes of the buffer where
                      is set
 Manager checker      Descriptor reads on whole descriptors, record writes on
                      record boundaries
+Manager checker      A record write carries at most eight records and stays
+                     inside the completion ring
 Manager checker      At most one burst of a failed transfer after its error
                      response, and a later write transfer of the ID only after
                      every burst of the failed one has its response
@@ -386,7 +388,14 @@ Runs                                Section  Rule and check
 ``enc_place_k104`` and                       buffer in a 64 KiB region of its own, timed as
 ``enc_place_k504``                           the ``enc_stream_*`` runs against 16 bits per
                                              cycle. ``make enc-sweep`` runs 24 placement seeds
-                                             of each and fails below 16.
+                                             of each and fails below 16. Every ``+perf`` run
+                                             also prints its write bursts per kind, records
+                                             per record write and bursts outstanding
+                                             (``PERF_WR``).
+``enc_place_k128_slow``,            11       The same streams at the slowest placements
+``enc_place_k96_slow`` and                   found in placement_01 to placement_240
+``enc_place_k128_records``                   (placement_134 and placement_205), and at the one
+                                             with the most record writes (placement_85).
 ==================================  =======  ==================================================
 
 1.3 Corner cases
