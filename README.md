@@ -124,6 +124,7 @@ section number without a document refers to the interface specification.
 | Latency, K = 40, 8 iterations, 100-cycle memory, from the doorbell write to the write response that carries the record | 938 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
 | Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.092 bits per cycle (27,799 cycles) | none | `make test-top` (`stream_k40`) |
 | Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
+| Encode streams of 64 jobs at E = 480 (K = 128 and 96), E = 520 (K = 104) and E = 531 (K = 504), 24 buffer placements each, steady state, 200-cycle memory | 15.93 to 16.37, 15.86 to 16.37, 17.05 to 17.69 and 16.96 to 17.46 bits per cycle, 6 of the 96 placements below 16 | >= 16 at every placement | `make enc-sweep` (outside CI) |
 | Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 63.55, 48.35 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
 | Encoder alone, K = 504, and K = 6,144 at E = 6,468 and 18,444, 200-cycle port model | 16.59, 16.84 and 48.03 bits per cycle | 16 | `make test-enc` (`perf504`, `perf095`, `perf`) |
 | Half-iteration length | K/(2M) + 32 cycles, the same in the top-level QPP runs | <= K/(2M) + 32 | `make test-array` (fails above +32) |
@@ -146,7 +147,7 @@ section number without a document refers to the interface specification.
 | Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit 672aa69 with 260 top-level runs | 98.23 % of lines (942 of 959 points), 98.79 % of branches (1,709 of 1,730), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 32 invariants) on rings of 2 (32 s, 9 s alone) and on rings of 2 and 4 (52 s, 13 s alone) | proof | `make formal` |
-| Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2; bounded depth 25 on rings of 4 | proof | `make formal` |
+| Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2 with the completion writer's jobs-ahead input free; bounded depth 25 on rings of 4 with it held high, as in a long stream | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | SISO array with stub engines: a cycle with the enable low never ends a run; controller switches jobs only while the array is idle | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 8, 5 invariants), 12 s | proof | `make formal` |
 | SISO engine started only while idle: `done` only while busy, and held in a cycle after one with the enable low | proven, unbounded (abc pdr), 66 s alone and 233 s within `.ci/run`, 0.5 GB | proof | `make formal` (`ptd_siso_engine.done_busy`) |
@@ -155,7 +156,7 @@ section number without a document refers to the interface specification.
 | Deliberate test bug M51 with the miter started from any equal state | equivalent from every start in which both copies agree, SymbiYosys proof (abc pdr) of `ptd_formal_llr_scale` against its mutated copy, 165 s, 0.2 GB | proof | `scripts/run_mutants.sh build/mutants 1 M51`, the script of `make mutants` |
 | Deliberate test bugs M52 and M53 in `ptd_siso_array` (control rows) | equivalent from reset, k-induction on the array with stub units against its mutated copy, with a controller that switches jobs only while the array is idle, about 5 s each | proof | `scripts/run_mutants.sh build/mutants 1 M52` and `M53` |
 | Synthesis of the layout pieces under the port budgets, 450 MHz, WC, cells (worst setup) | encoder body 43,480 (+181.9 ps), encoder core without the table check 18,222 (+212.4), one table-check part 24,977 (+387.7), encoder output 31,991 (+224.8); DMA write clients 18,187 (+182.3), DMA read clients 39,980 (+166.7); derm write-back 27,156 (+70.6); `ptd_siso_engine` 55,654 (7,204 flops, +543.8 before its reset arrival of 0.35); SISO array without engines, row buffers and pool 27,252 (2,556 flops, +26.7), boundary-metric pool 26,352 (16 macros, +333.0), one row buffer 7,508 (768 flops, +194.9). The encoder figures are of tree 8fd1483, before the job-done entries of its body and output files, the DMA clients of tree 487e914 | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
-| Timing of the synthesized netlists of the storage and control pieces under the budget files of this release (synthesis does not read the port arrivals, so each netlist was synthesized once and timed again with the later budget files, not synthesized again) | `ptd_job_queue` 42,190 cells (+55.8 ps), `ptd_csr` 2,795 (317 flops, +140.9), `ptd_agu_table` 50,359 (96 macros, +116.3), `ptd_llr_store` 13,536 (16 macros, +312.7), `ptd_ext_sets` 42,771 (128 macros, +224.7), `ptd_perm_net` 49,531 (+64.9), extrinsic sub-banks 1,162 (48 macros, +225.5); with the budget files before them, the job queue failed by 430.6 ps, the table RAM by 292.4 ps, the channel store by 20.6 ps, the permutation network by 214.2 ps, and the extrinsic sets passed by 2.5 ps | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` followed by OpenSTA on its `1_synth` netlist with `syn/constraint.sdc` (no make target of its own) |
+| Timing of the synthesized netlists of the storage and control pieces under the budget files of this release (synthesis does not read the port arrivals, so each netlist was synthesized once and timed again with the later budget files, not synthesized again) | `ptd_job_queue` 42,190 cells (+55.8 ps), `ptd_csr` 2,795 (317 flops, +140.9), `ptd_agu_table` 50,359 (96 macros, +116.3), `ptd_llr_store` 13,616 (16 macros, +447.8, synthesized again after its decode tail took a register), `ptd_ext_sets` 42,771 (128 macros, +224.7), `ptd_perm_net` 49,531 (+64.9), extrinsic sub-banks 1,162 (48 macros, +225.5); with the budget files before them, the job queue failed by 430.6 ps, the table RAM by 292.4 ps, the channel store by 20.6 ps, the permutation network by 214.2 ps, and the extrinsic sets passed by 2.5 ps | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` followed by OpenSTA on its `1_synth` netlist with `syn/constraint.sdc` (no make target of its own) |
 | Synthesis of the full default `ptd_top`, 450 MHz, WC, before placement | 1,272,565 cells (147,733 flops, 399 macros), 285,829 um2 in the unit report, worst setup +476.4 ps, no failing endpoint; the worst path runs between two DMA write clients (32 levels) | no negative slack | `make synth` on tree eadef07, before the read register of the AGU table RAM went in (synthesis 47 min 44 s and 5.7 GB peak, 53 min and 6.3 GB with the timing and unit reports, beside layouts and tests), reports in `syn/signoff/ptd_top` |
 | Per-unit breakdown of that synthesis, cells (flops, macros) | encoder 172,161 (18,534, 31), `u_agu` 73,184 (10,126, 96), `u_csr` 2,792 (317), `u_derm` 107,307 (9,036), `u_dma` 106,649 (18,424, 50), `u_ext_store` 45,223 (3,968, 176), `u_iter_ctrl` 21,308 (3,827), `u_job_queue` 50,611 (7,999, 14), `u_llr_store` 13,359 (199, 16), `u_output` 8,842 (1,999), `u_perm_net` 50,018 (3,578), `u_siso_array` glue 53,353 (5,950, 16), each of 8 engines about 70,950 (7,972) | | `make -C syn units`, part of `make synth` (`syn/signoff/ptd_top/units_1_synth.rpt`) |
 | Synthesized `ptd_top` from X in Icarus with the vendor cell models: 16 reset cycles, then 64 cycles | every AXI valid and ready and `irq` known at the end of reset and in every cycle after it. The earlier netlist turned `m_axi_wvalid` X, because synthesis had folded a synchronous reset into next-state logic, which `syn/dff_map.v` now prevents | every control output known | `make test-gl-reset` on the netlist of tree eadef07 (4 min 48 s, 13.3 GB peak) |
@@ -256,19 +257,23 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
 * The half-iteration meets K/(2M) + 32 with no spare cycle. Only
   `make test-array` fails on the figure, and the top-level runs print it.
 * Encode streams at E = 480 miss 16 output bits per cycle (section 11 of
-  the specification), the best result after three attempts. Over 24 buffer
-  placements per size (`make enc-sweep`, outside CI), K = 128 at E = 480
-  gives 15.03 to 15.61 bits per cycle, K = 96 at E = 480 gives 14.59 to
-  16.18, K = 104 at E = 520 gives 15.47 to 17.53 and K = 504 at E = 531
-  gives 16.49 to 17.08, so the lowest figure is 14.59. `enc_stream_k96`
-  (15.19), `enc_place_k128` and `enc_place_k96` are listed in
-  `dv/tests/known_fail.txt`. The QPP lane set-up of the encoder now runs
-  ahead of the encode stage, and the encoder alone sustains 19.5 bits per
-  cycle at K = 96 and 128 (`make test-enc`, `perf096` and `perf128`). At
-  the top level the DMA keeps at most 8 read bursts open and descriptor
-  reads hold one of them, so the input reads of such jobs go out 6 to 8 at a
-  time, once per round trip of 203 to 235 cycles behind a 200-cycle memory,
-  about 31 cycles a job against the 30 that 16 bits per cycle needs.
+  the specification) at some buffer placements. A partial record write now
+  waits for the record write in flight while jobs are ahead, so the records
+  of a stream hold one of the 8 write bursts, and 64 records go out in about
+  11 writes. Over 24 placements per size (`make enc-sweep`, outside CI),
+  K = 128 at E = 480 gives 15.93 to 16.37 bits per cycle (2 below 16),
+  K = 96 at E = 480 gives 15.86 to 16.37 (4 below), K = 104 at E = 520 gives
+  17.05 to 17.69 and K = 504 at E = 531 gives 16.96 to 17.46. The slowest
+  placements of a search of placement_01 to placement_240 on the tree before
+  that change run as `enc_place_k128_slow` (placement_134) and
+  `enc_place_k96_slow` (placement_205), and give 14.58 and 14.68, the lowest
+  figures measured. Both are listed in `dv/tests/known_fail.txt`. At these
+  placements the records go out in 11 writes with at most 2 in flight, and
+  about 6.6 of the 8 write bursts are outstanding on average (`PERF_WR`), so
+  the cause of the remaining shortfall is not traced. The 240 placements
+  have not been run again after the change. The encoder alone sustains 19.5
+  bits per cycle at K = 96 and 128 (`make test-enc`, `perf096` and
+  `perf128`).
 * The K = 504 encode stream has about 3.5 % of margin. It relies on record
   writes sharing bursts, because eight write bursts in flight leave about 8 %
   over the encoder output's one burst per job.
@@ -361,11 +366,14 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     the macro block, and are now laid out (table in the Layout section).
     The output sets (232.5 by 174.8 um at 45 %) and the channel store
     (234.7 by 381.4 um at 52 %) now reach global routing without overflow.
-    The sets meet setup and hold after it by 2.1 ps and 9.2 ps, and the store
-    fails its decode tail by 61.7 ps at WC (both timed by OpenSTA on the
-    global-routing result, with no make target of their own), because `decode_half` selects
-    96 tail bits within the 0.10 of the period left to a pass-through and
-    needs about 284 ps. Neither has been routed in detail, and a fit of
+    The sets meet setup and hold after it by 2.1 ps and 9.2 ps. The store
+    took its decode tail from a pass-through select of `decode_half` and
+    failed it by 61.7 ps at WC. The tail now leaves from a register one cycle
+    after the half, which the array's tail sampling two cycles after the
+    switch allows, and after global routing the store meets setup by 4.9 ps
+    at WC (at the channel-row inputs of 0.70) and hold by 1.5 ps at BC. These
+    figures were timed by OpenSTA on the global-routing result, with no make
+    target of their own. Neither piece has been routed in detail, and a fit of
     detailed-routing peak against global wire length puts both well above
     the memory left beside other work on this machine.
   - `ptd_agu_table` passed clock-tree synthesis with its macros placed by
