@@ -185,11 +185,11 @@ module ptd_jq_complete
   // Write decision
   // ===========================================================================
   // A write starts at once when nothing is in flight. While one is in flight
-  // and jobs are still ahead, the next waits for a full burst, the ring end or
-  // a 4 KiB boundary, so the records taken during a round trip share one write
-  // and a stream holds one write burst of the DMA. With no job ahead the
-  // waiting records go at once, so the end of a stream is not held for a
-  // round trip.
+  // and jobs are still ahead, the next waits for a full burst, so the records
+  // taken during a round trip share one write and a stream holds one write
+  // burst of the DMA. A write cut short at the ring end or a 4 KiB boundary
+  // waits as well. With no job ahead the waiting records go at once, so the
+  // end of a stream is not held for a round trip.
   //
   // A write never crosses a 4 KiB boundary, so the DMA never splits it and
   // each write is one burst with its own response.
@@ -224,8 +224,7 @@ module ptd_jq_complete
 
   assign start = !hold && !fail_taken && waiting != '0 &&
       in_flight != XFILL_W'(CPL_TRANSFERS) && !req_pending && data_left == '0 &&
-      (in_flight == '0 || !jobs_ahead || burst == BURST_W'(CPL_BURST) ||
-       RING_IDX_W'(burst) == to_end || (PAGE_REC_W + 1)'(burst) == to_page);
+      (in_flight == '0 || !jobs_ahead || burst == BURST_W'(CPL_BURST));
 
   // ===========================================================================
   // Transfers in flight
