@@ -579,10 +579,9 @@ module tb_jq
       fail($sformatf("record write at %h of %0d bytes crosses a 4 KiB boundary", addr, len));
     end
     if (addr % PAGE_BYTES == 0 && entry.first != 0) page_starts++;
-    // A write short of eight records, the ring end and a page end goes beside
-    // an open write only once no job is left in a stage
-    if (entry.count < 8 && entry.first + entry.count != (1 << cpl_size) &&
-        (addr + len) % PAGE_BYTES != 0 && wr_queue.size() != 0) begin
+    // A write of fewer than eight records, cut at the ring end or a page end
+    // or not, goes beside an open write only once no job is left in a stage
+    if (entry.count < 8 && wr_queue.size() != 0) begin
       if (pipe[0].size() + pipe[1].size() != 0) begin
         fail($sformatf("write of %0d records beside an open write, jobs in a stage", entry.count));
       end
