@@ -149,17 +149,17 @@ stored in a 16-entry ``ptd_ram_1r1w``.
 A write covers the waiting records from the issue pointer, at most eight and
 never past the ring end or a 4 KiB boundary, so the DMA never splits it and
 every write has one response. It starts at once when no record write is in
-flight. While one is in flight, the next starts when eight records wait, when
-they reach the ring end or the boundary, or when no job is ahead of the
-writer. A job is ahead from its descriptor read until its token is taken.
-``ptd_job_queue`` flags this when its count of descriptors in flight exceeds
-the records held, one cycle late because the flag is registered. In a stream
-the records taken during one write round trip therefore share the next
-write, so the stream holds one write burst for its records, and the last
-records go as soon as they are taken. Responses return in request order. An
-OKAY response retires the write's records one per cycle, advancing CPL_PROD
-and strobing ``ptd_jq_irq``, so interrupts count only records whose write has
-been acknowledged.
+flight. While one is in flight, the next starts only with eight records or
+when no job is ahead of the writer, and a write cut short at the ring end or
+the boundary waits like any other. A job is ahead from its descriptor read
+until its token is taken. ``ptd_job_queue`` flags this when its count of
+descriptors in flight exceeds the records held, one cycle late because the
+flag is registered. In a stream the records taken during one write round trip
+therefore share the next write, so the stream holds one write burst for its
+records, and the last records go as soon as they are taken. Responses return
+in request order. An OKAY response retires the write's records one per cycle,
+advancing CPL_PROD and strobing ``ptd_jq_irq``, so interrupts count only
+records whose write has been acknowledged.
 
 A failed response sets CPL_ERR with the first record of that write and stops
 new writes. Responses of writes issued before the retry are collected and
