@@ -3266,25 +3266,45 @@ module ptd_tb_tests
   endfunction
 
   // CPL_PROD passes the first record of a write 4 cycles after its write
-  // response and each further one a cycle later, and BUSY clears with it
+  // response and each further one a cycle later, and BUSY clears with it.
+  // Responses count at most every second cycle, and a record passes no
+  // earlier than a cycle after the one before it (section 6).
   localparam int unsigned BUSY_PROD_LAG = 4;
+  localparam int unsigned BUSY_RSP_SPACING = 2;
 
-  function automatic int busy_passed(input write_burst_t record, input longint unsigned c);
-    longint unsigned first = record.answered + BUSY_PROD_LAG;
-    if (c < first) return 0;
-    return (c - first + 1 < record.beats) ? int'(c - first + 1) : int'(record.beats);
+  // Records passed by cycle c, and the cycle in which the last of them passed
+  function automatic int busy_passed(input longint unsigned c, output longint unsigned last);
+    longint unsigned taken;
+    longint unsigned counted = 0;
+    longint unsigned due;
+    int              count = 0;
+    last = 0;
+    for (int unsigned n = 0; n < cpl_responses(); n++) begin
+      taken = cpl_write(n).answered;
+      if (n != 0 && taken < counted + BUSY_RSP_SPACING) taken = counted + BUSY_RSP_SPACING;
+      counted = taken;
+      due = taken + BUSY_PROD_LAG;
+      for (int unsigned r = 0; r < cpl_write(n).beats; r++) begin
+        if (count != 0 && due <= last) due = last + 1;
+        if (due > c) return count;
+        last = due;
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   // Descriptors read from the start of their read up to cycle c, less the
   // records CPL_PROD has passed by cycle c
   function automatic int busy_outstanding(input longint unsigned c);
-    int count = 0;
+    int              count = 0;
+    longint unsigned last;
     foreach (read_log[i]) begin
       if (busy_fetch(read_log[i]) && read_log[i].requested <= c) begin
         count += busy_fetch_count(read_log[i]);
       end
     end
-    for (int unsigned n = 0; n < cpl_responses(); n++) count -= busy_passed(cpl_write(n), c);
+    count -= busy_passed(c, last);
     return count;
   endfunction
 
@@ -3321,13 +3341,9 @@ module ptd_tb_tests
 
   // Cycle before the one in which CPL_PROD passed the last record by cycle c
   function automatic longint unsigned busy_last_record(input longint unsigned c);
-    longint unsigned record = 0;
-    for (int unsigned n = 0; n < cpl_responses(); n++) begin
-      if (busy_passed(cpl_write(n), c) > 0) begin
-        record = cpl_write(n).answered + BUSY_PROD_LAG + longint'(busy_passed(cpl_write(n), c)) - 2;
-      end
-    end
-    return record;
+    longint unsigned last;
+    if (busy_passed(c, last) == 0) return 0;
+    return last - 1;
   endfunction
 
   // Events before cycle c, for the failure message
