@@ -124,7 +124,7 @@ section number without a document refers to the interface specification.
 | Latency, K = 40, 8 iterations, 100-cycle memory, from the doorbell write to the write response that carries the record | 938 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
 | Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.092 bits per cycle (27,799 cycles) | none | `make test-top` (`stream_k40`) |
 | Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
-| Encode streams of 64 jobs at E = 480 (K = 128 and 96), E = 520 (K = 104) and E = 531 (K = 504), 24 buffer placements each, steady state, 200-cycle memory | 15.93 to 16.37, 15.86 to 16.37, 17.05 to 17.69 and 16.96 to 17.46 bits per cycle, 6 of the 96 placements below 16 | >= 16 at every placement | `make enc-sweep` (outside CI) |
+| Encode streams of 64 jobs at E = 480 (K = 128 and 96), E = 520 (K = 104) and E = 531 (K = 504), 24 buffer placements each, steady state, 200-cycle memory | 15.93 to 16.86, 15.82 to 16.49, 17.05 to 17.69 and 16.96 to 17.46 bits per cycle, 5 of the 96 placements below 16; over 240 placements each, 15.71 to 16.90, 15.08 to 17.00, 16.94 to 18.29 and 16.16 to 18.74 | >= 16 at every placement | `make enc-sweep` (outside CI) |
 | Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 63.55, 48.35 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
 | Encoder alone, K = 504, and K = 6,144 at E = 6,468 and 18,444, 200-cycle port model | 16.59, 16.84 and 48.03 bits per cycle | 16 | `make test-enc` (`perf504`, `perf095`, `perf`) |
 | Half-iteration length | K/(2M) + 32 cycles, the same in the top-level QPP runs | <= K/(2M) + 32 | `make test-array` (fails above +32) |
@@ -256,25 +256,21 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   `make test-array` fails on the figure, and the top-level runs print it.
 * Encode streams at E = 480 miss 16 output bits per cycle (section 11 of
   the specification) at some buffer placements. A partial record write now
-  waits for the record write in flight while jobs are ahead, so the records
-  of a stream hold one of the 8 write bursts, and 64 records go out in about
-  11 writes. Over 24 placements per size (`make enc-sweep`, outside CI),
-  K = 128 at E = 480 gives 15.93 to 16.37 bits per cycle (2 below 16),
-  K = 96 at E = 480 gives 15.86 to 16.37 (4 below), K = 104 at E = 520 gives
-  17.05 to 17.69 and K = 504 at E = 531 gives 16.96 to 17.46. The slowest
-  placements of a search of placement_01 to placement_240 on the tree before
-  that change run as `enc_place_k128_slow` (placement_134) and
-  `enc_place_k96_slow` (placement_205), and give 14.58 and 14.68, the lowest
-  figures measured. Both are listed in `dv/tests/known_fail.txt`. At these
-  placements the records go out in 11 writes with at most 2 in flight, and
-  about 6.6 of the 8 write bursts are outstanding on average (`PERF_WR`), so
-  the cause of the remaining shortfall is not traced. The 240 placements
-  have not been run again after the change. The encoder alone sustains 19.5
-  bits per cycle at K = 96 and 128 (`make test-enc`, `perf096` and
-  `perf128`).
-* The K = 504 encode stream has about 3.5 % of margin. It relies on record
-  writes sharing bursts, because eight write bursts in flight leave about 8 %
-  over the encoder output's one burst per job.
+  waits for the record write in flight while jobs are ahead, also where it
+  is cut at the ring end or a 4 KiB boundary, so the records of a stream
+  hold about one of the 8 write bursts and 64 records go out in 10 to 11
+  writes. Over 240 placements per size (`make enc-sweep ENC_SWEEP_SEEDS=240`,
+  outside CI), K = 128 at E = 480 gives 15.71 to 16.90 bits per cycle (45
+  below 16), K = 96 at E = 480 gives 15.08 to 17.00 (51 below), K = 104 at
+  E = 520 gives 16.94 to 18.29 and K = 504 at E = 531 gives 16.16 to 18.74.
+  The lowest figure is 15.08 (K = 96, placement_214). The rate falls with
+  the number of output write bursts, because each output buffer split at a
+  4 KiB boundary takes a burst of its own (a mean of 16.17 at 64 output
+  bursts for 64 jobs, 15.72 at 69, and 72 at placement_214). The read side
+  also bounds it: with 150-cycle reads the failing placements reach 16.8 to
+  17.3. `enc_place_k96_slow` passes at exactly 16.000 and `enc_place_k128`
+  at 16.116, so neither has margin. The encoder alone sustains 19.5 bits per
+  cycle at K = 96 and 128 (`make test-enc`, `perf096` and `perf128`).
 * The job-queue proofs run at reduced sizes (queue depth 2, two transfers in
   flight, one checker per ring, rings of 2 and 4), with the QPP test as a
   stub and registers without reset starting at zero. A ring of 2 holds at
