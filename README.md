@@ -192,29 +192,29 @@ row fails. Every other row is a layout of an earlier tree and of the earlier
 port delays, and its figures are not sign-off of this release.
 
 ```
-release d74f291
+release 0ca66d7
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_ext_sets_flat         FAIL no kept reports
 ptd_siso_array_flat       FAIL no kept reports
 ptd_array_pool            FAIL no kept reports
-ptd_array_rowbuf              7508      7486      7486         0     240.3      85.5     542.1      50.1   aebcd97      0:50       3.4  pass eq e7d4eeb
+ptd_array_rowbuf              7508      7486      7486         0     240.3      85.5     542.1      50.1   aebcd97      0:50       3.4  pass eq d666fac
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
 ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_iter_ctrl_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_llr_store_flat        FAIL no kept reports
-ptd_ext_banks_flat            1162     10522     10522         0     617.7     101.9     656.6      51.4   fdb94be      0:21       5.3  pass eq e7d4eeb
-ptd_csr_flat                  2795      3186      3186         0     344.3      35.9     651.7      51.5   6527068      0:11       2.5  pass eq 2e60289
-ptd_output_flat               8776     12206     12206         0     398.6      48.3     623.9      50.7   fdb94be      0:33       4.3  pass eq 2e60289
+ptd_ext_banks_flat            1162     10522     10522         0     617.7     101.9     656.6      51.4   fdb94be      0:21       5.3  pass eq d666fac
+ptd_csr_flat                  2795      3186      3186         0     344.3      35.9     651.7      51.5   6527068      0:11       2.5  pass eq d666fac
+ptd_output_flat               8776     12206     12206         0     398.6      48.3     623.9      50.7   fdb94be      0:33       4.3  pass eq d666fac
 ptd_agu_body_flat            21282     25525     25525         0     443.9      78.0     622.0      43.0   150bf60      0:44       7.8  FAIL tree 150bf60 is not the release, changed syn/budget/ptd_agu_body_flat.tcl rtl/ptd_derm_wb.sv rtl/ptd_dma_burst_gen.sv rtl/ptd_dma_rd_client.sv ..., no proof from reset
 ptd_derm_body_flat           19104     22361     22361         0     713.8     103.1    1055.9      49.8   02b03d8      0:28       7.5  FAIL tree 02b03d8 is not the release, changed syn/budget/ptd_derm_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_derm_bytes_flat          14983     14874     14874         0     117.2      56.4     410.1      51.7   cae2608      1:07       5.2  pass eq e7d4eeb
+ptd_derm_bytes_flat          14983     14874     14874         0     117.2      56.4     410.1      51.7   cae2608      1:07       5.2  pass eq d666fac
 ptd_derm_expand_flat         28219     27635     27635         0     336.9      99.1     848.2      47.7   34f589b      0:32       8.5  FAIL tree 34f589b is not the release, changed syn/budget/ptd_derm_expand_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_derm_wb_flat             27156     26849     26849         0      47.3      70.7     344.3      35.3   aebcd97      2:15       8.7  pass eq e7d4eeb
+ptd_derm_wb_flat             27156     26849     26849         0      47.3      70.7     344.3      35.3   aebcd97      2:15       8.7  pass eq d666fac
 ptd_dma_body_flat            28200     33847     33847         0     140.5      48.6     542.1      19.7   cae2608      1:36      10.8  FAIL tree cae2608 is not the release, changed rtl/ptd_derm_wb.sv rtl/ptd_dma_burst_gen.sv rtl/ptd_dma_rd_client.sv rtl/ptd_job_queue.sv ..., no proof from reset
 ptd_dma_rd_clients_flat      40016     46326     46326         0     573.3      59.8     914.9      29.3   8410342      0:46      16.2  FAIL tree 8410342 is not the release, changed syn/budget/ptd_dma_rd_clients_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_dma_wr_clients_flat      18080     23776     23776         0      25.2      75.2     182.5      13.6   aebcd97      1:42       8.1  pass eq 1774639
+ptd_dma_wr_clients_flat      18080     23776     23776         0      25.2      75.2     182.5      13.6   aebcd97      1:42       8.1  pass eq d666fac
 ptd_encoder_body_flat        40345     43997     43997         0     350.8     102.7     830.0      50.5   8410342      0:51      15.8  FAIL tree 8410342 is not the release, changed syn/budget/ptd_encoder_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  FAIL tree 34f589b is not the release, changed syn/budget/ptd_enc_core_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_enc_seen                 24977     20814     20814         0     424.6     132.2     884.0      64.3   f74b011      0:31       8.8  FAIL tree f74b011 is not the release, changed syn/budget/ptd_enc_seen.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
