@@ -181,7 +181,7 @@ of the array, and the extrinsic
 store as its sub-banks and its output sets.
 
 The table below is the output of `make -C syn pnr-report` on the commit it
-names, which no later commit of this release changes for any piece. Seven
+names, which no later commit of this release changes for any piece. Eight
 pieces pass, laid out under these port budgets on the tree in their row and
 kept unchanged since, which `scripts/equiv_piece.sh` shows for each
 (`eq` in the last column). The DMA body was laid out under the budgets on
@@ -192,7 +192,7 @@ row fails. Every other row is a layout of an earlier tree and of the earlier
 port delays, and its figures are not sign-off of this release.
 
 ```
-release 0ca66d7
+release 2653a31
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
@@ -207,7 +207,7 @@ ptd_llr_store_flat        FAIL no kept reports
 ptd_ext_banks_flat            1162     10522     10522         0     617.7     101.9     656.6      51.4   fdb94be      0:21       5.3  pass eq d666fac
 ptd_csr_flat                  2795      3186      3186         0     344.3      35.9     651.7      51.5   6527068      0:11       2.5  pass eq d666fac
 ptd_output_flat               8776     12206     12206         0     398.6      48.3     623.9      50.7   fdb94be      0:33       4.3  pass eq d666fac
-ptd_agu_body_flat            21282     25525     25525         0     443.9      78.0     622.0      43.0   150bf60      0:44       7.8  FAIL tree 150bf60 is not the release, changed syn/budget/ptd_agu_body_flat.tcl rtl/ptd_derm_wb.sv rtl/ptd_dma_burst_gen.sv rtl/ptd_dma_rd_client.sv ..., no proof from reset
+ptd_agu_body_flat            21337     25681     25681         0     391.4      77.8     596.2      43.0   aebcd97      1:16       8.1  pass eq 4064546
 ptd_derm_body_flat           19104     22361     22361         0     713.8     103.1    1055.9      49.8   02b03d8      0:28       7.5  FAIL tree 02b03d8 is not the release, changed syn/budget/ptd_derm_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_derm_bytes_flat          14983     14874     14874         0     117.2      56.4     410.1      51.7   cae2608      1:07       5.2  pass eq d666fac
 ptd_derm_expand_flat         28219     27635     27635         0     336.9      99.1     848.2      47.7   34f589b      0:32       8.5  FAIL tree 34f589b is not the release, changed syn/budget/ptd_derm_expand_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
@@ -305,13 +305,14 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
 * Layout sign-off at WC and BC under the port budgets is missing for most
-  pieces (table in the Layout section). Seven pieces pass on this release:
+  pieces (table in the Layout section). Eight pieces pass on this release:
   the CSR, the output writer, the derm byte window and write-back, the
-  extrinsic sub-banks, one channel row buffer and the DMA write clients
+  extrinsic sub-banks, one channel row buffer, the default-build AGU without
+  its table RAM (setup +391.4 ps at WC) and the DMA write clients
   (setup +25.2 ps at WC after the write-back and grant fixes, where the
   layout before them failed by 170.7 ps). The SISO engine, the permutation
   network, the job queue, the table RAM, the channel store, the extrinsic
-  output sets, the DMA read clients, the iteration control, the AGU body,
+  output sets, the DMA read clients, the iteration control,
   the derm body and expansion, the encoder pieces, the boundary-metric pool
   and the rest of the array have not been laid out under these budgets. The
   DMA write clients have the least setup margin of the passing pieces, and
