@@ -312,12 +312,13 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   (setup +25.2 ps at WC after the write-back and grant fixes, where the
   layout before them failed by 170.7 ps). The SISO engine, the permutation
   network, the job queue, the table RAM, the channel store, the extrinsic
-  output sets, the DMA read clients, the iteration control,
-  the derm body and expansion, the encoder pieces, the boundary-metric pool
-  and the rest of the array have not been laid out under these budgets. The
-  DMA write clients have the least setup margin of the passing pieces, and
-  the derm write-back the next (47.3 ps). The rest of the array has 6,009 ports on about 3,200 um2
-  of cells, so its pin placement is the main risk of its layout.
+  output sets, the DMA read clients, the iteration control, the derm body
+  and expansion, the encoder pieces, the boundary-metric pool and the rest
+  of the array have not been laid out under these budgets. The DMA write
+  clients have the least setup margin of the passing pieces, and the derm
+  write-back the next (47.3 ps). The rest of the array has 6,009 ports on
+  about 3,200 um2 of cells, so its pin placement is the main risk of its
+  layout.
   `syn/cut.tcl` used to drop the reset port of every cut sub-unit, so the
   engines' reset gate (`ARRAY_CLEAR`) had no load in the array piece. A cut
   sub-unit now keeps a gated reset as a port, and the engine takes it at an
