@@ -74,17 +74,14 @@ The design and its verification are described in the documents below.
 
 The test command is `make -j4 ci`. `.ci/run` installs the missing Debian
 tools and NumPy, fails if slang, SymbiYosys, eqy or the Verible formatter is
-missing, and then runs the test command. On a clean clone of commit f9d01ed
-with an empty HOME, `.ci/run` passed in 3,397 s on an 8-core, 24 GB machine
-beside layout runs, above the half hour that CI aims at. 269 of the 275
-top-level runs pass, and the six listed failures fail with their text. Line
-coverage was 947 of 963 (98.34 %), branch coverage 1,742 of 1,762
+missing, and then runs the test command. On a clean clone of commit d666fac
+with an empty HOME, `.ci/run` passed in 4,014 s on an 8-core, 24 GB machine
+beside layout runs, above the half hour that CI aims at. 275 of the 278
+top-level runs pass, and the three listed failures fail with their text. Line
+coverage was 948 of 963 (98.44 %), branch coverage 1,742 of 1,762
 (98.86 %), 89 of 89 cover points, and `make mutants` closed all 46 rows in
-973 s at four jobs. Later commits changed the RTL in two places without a
-`.ci/run` of their own, the wiring of the own bank of engines 4 to 7 in
-`ptd_siso_array` (`make test-array` and `make test-siso` passed) and the
-next burst length of `ptd_dma_burst_gen` taken from the kept beat sum
-(`make test-dma` passed), besides layout files, kept reports and documents.
+958 s at four jobs. Later commits changed only kept layout reports and
+documents.
 
 The targets of `make ci` are listed below.
 
@@ -123,7 +120,7 @@ section number without a document refers to the interface specification.
 | Decode stream in steady state as above, every job combining with its HARQ buffer | 1.230 bits per cycle (29,971 cycles) | >= 1.11 | `make test-top` (`stream_harq`) |
 | Latency, K = 40, 8 iterations, 100-cycle memory, from the doorbell write to the write response that carries the record | 938 cycles | <= 2,000 | `make test-top` (`latency_k40`) |
 | Stream of 64 decode jobs, K = 40, 8 iterations, 200-cycle memory | 0.092 bits per cycle (27,799 cycles) | none | `make test-top` (`stream_k40`) |
-| Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 16.57 bits per cycle, 16.74 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
+| Encode stream, 64 jobs of K = 504, E = 531, steady state, 200-cycle memory | 17.26 bits per cycle, 17.11 with packed buffers | >= 16 | `make test-top` (`enc_stream_k504`, `enc_stream_k504_packed`) |
 | Encode streams of 64 jobs at E = 480 (K = 128 and 96), E = 520 (K = 104) and E = 531 (K = 504), 24 buffer placements each, steady state, 200-cycle memory | 15.93 to 16.86, 15.82 to 16.49, 17.05 to 17.69 and 16.96 to 17.46 bits per cycle, 5 of the 96 placements below 16; over 240 placements each, 15.71 to 16.90, 15.08 to 17.00, 16.94 to 18.29 and 16.16 to 18.74 | >= 16 at every placement | `make enc-sweep` (outside CI) |
 | Encode streams, 16 jobs of K = 6,144 at E = 30,720, 18,444 and 6,468, steady state | 63.55, 48.35 and 16.84 bits per cycle | >= 16 | `make test-top` (`enc_stream_e30720`, `enc_stream_e18444`, `enc_stream_e6468`) |
 | Encoder alone, K = 504, and K = 6,144 at E = 6,468 and 18,444, 200-cycle port model | 16.59, 16.84 and 48.03 bits per cycle | 16 | `make test-enc` (`perf504`, `perf095`, `perf`) |
@@ -181,7 +178,7 @@ of the array, and the extrinsic
 store as its sub-banks and its output sets.
 
 The table below is the output of `make -C syn pnr-report` on the commit it
-names, which no later commit of this release changes for any piece. Eight
+names, which no later commit of this release changes for any piece. Nine
 pieces pass, laid out under these port budgets on the tree in their row and
 kept unchanged since, which `scripts/equiv_piece.sh` shows for each
 (`eq` in the last column). The DMA body was laid out under the budgets on
@@ -192,7 +189,7 @@ row fails. Every other row is a layout of an earlier tree and of the earlier
 port delays, and its figures are not sign-off of this release.
 
 ```
-release 2653a31
+release d0f9ebc
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
@@ -208,7 +205,7 @@ ptd_ext_banks_flat            1162     10522     10522         0     617.7     1
 ptd_csr_flat                  2795      3186      3186         0     344.3      35.9     651.7      51.5   6527068      0:11       2.5  pass eq d666fac
 ptd_output_flat               8776     12206     12206         0     398.6      48.3     623.9      50.7   fdb94be      0:33       4.3  pass eq d666fac
 ptd_agu_body_flat            21337     25681     25681         0     391.4      77.8     596.2      43.0   aebcd97      1:16       8.1  pass eq 4064546
-ptd_derm_body_flat           19104     22361     22361         0     713.8     103.1    1055.9      49.8   02b03d8      0:28       7.5  FAIL tree 02b03d8 is not the release, changed syn/budget/ptd_derm_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_derm_body_flat           19336     25067     25067         0     129.2      83.7     396.3      49.1   aebcd97      1:00       8.2  pass eq 4f6c6a6
 ptd_derm_bytes_flat          14983     14874     14874         0     117.2      56.4     410.1      51.7   cae2608      1:07       5.2  pass eq d666fac
 ptd_derm_expand_flat         28219     27635     27635         0     336.9      99.1     848.2      47.7   34f589b      0:32       8.5  FAIL tree 34f589b is not the release, changed syn/budget/ptd_derm_expand_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
 ptd_derm_wb_flat             27156     26849     26849         0      47.3      70.7     344.3      35.3   aebcd97      2:15       8.7  pass eq d666fac
@@ -305,15 +302,15 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
 * Layout sign-off at WC and BC under the port budgets is missing for most
-  pieces (table in the Layout section). Eight pieces pass on this release:
-  the CSR, the output writer, the derm byte window and write-back, the
+  pieces (table in the Layout section). Nine pieces pass on this release:
+  the CSR, the output writer, the derm body, byte window and write-back, the
   extrinsic sub-banks, one channel row buffer, the default-build AGU without
   its table RAM (setup +391.4 ps at WC) and the DMA write clients
   (setup +25.2 ps at WC after the write-back and grant fixes, where the
   layout before them failed by 170.7 ps). The SISO engine, the permutation
   network, the job queue, the table RAM, the channel store, the extrinsic
-  output sets, the DMA read clients, the iteration control, the derm body
-  and expansion, the encoder pieces, the boundary-metric pool and the rest
+  output sets, the DMA read clients, the iteration control, the derm
+  expansion, the encoder pieces, the boundary-metric pool and the rest
   of the array have not been laid out under these budgets. The DMA write
   clients have the least setup margin of the passing pieces, and the derm
   write-back the next (47.3 ps). The rest of the array has 6,009 ports on
