@@ -1741,15 +1741,67 @@ These two runs were made by hand.
 ``ptd_formal_siso_engine`` runs the real ``ptd_siso_engine`` with free
 inputs and an extra free reset, as the array gives when it abandons a run,
 and assumes only that the engine is started while it is not busy. The task
-``done_busy`` of ``formal/ptd_siso_engine.sby`` proves by abc pdr that
-``done`` is high only while ``busy`` is (``a_done_busy``) and that ``done``
-holds in a cycle after one with the enable low (``a_done_holds``). It took
-66 s and 0.5 GB in the last run of its make target, and 72 s and 159 s in
-two earlier runs by hand under other loads. abc pdr is sensitive to the
-netlist here. With the unused engine outputs tied to named signals instead
-of left open, the same task had not closed after 261 s and was stopped. These are the two rules of the engine stub in the mutant
-proofs of section 6.5. Without the start assumption, a restart while busy
-makes ``a_done_busy`` fail, in a run made by hand.
+``done_busy`` of ``formal/ptd_siso_engine.sby`` proves that ``done`` is high
+only while ``busy`` is (``a_done_busy``) and that ``done`` holds in a cycle
+after one with the enable low (``a_done_holds``). These are the two rules of
+the engine stub in the mutant proofs of section 6.5.
+
+The proof is a k-induction (smtbmc with Yices), which closes at depth 2 and
+fails its induction step at depth 1. abc pdr, which proved the same two
+rules before, took from 66 s to more than the 1,200 s limit on an unchanged
+tree, because its search depends on a time limit inside the engine. The
+induction needs the invariants below. They follow the end of a window as one
+token. The token waits in the read schedule until the last sub-window
+starts, and then moves with the enable through the backward stage, the four
+LLR stages and the scaling stage to ``done``. The input stage counts the
+sub-window ends it has passed on, so the last sub-window counts as written
+only once the final pair of the window has reached the buffer. Each
+invariant is an assertion of the harness on the engine's own registers, read
+by hierarchical name, and is proven with the two rules.
+
+==============================  ==============================================
+Invariant                       Meaning
+==============================  ==============================================
+``a_window_fields``             The last sub-window index is the upper part of
+                                the last pair index
+``a_token_once``                At most one stage holds the token: the last
+                                sub-window not yet started, its read, the
+                                backward stage, the LLR stages, the product
+                                stage or ``done``
+``a_idle``                      An idle engine holds the token nowhere past
+                                the read schedule, has no pair in its input,
+                                forward or read stage, and has started every
+                                sub-window written
+``a_read_behind``               The read schedule never passes the sub-windows
+                                written
+``a_read_sub``                  A read runs on the sub-window before
+                                ``next_sub``
+``a_read_end``                  Once the last sub-window has started, the
+                                input and forward stages are empty and every
+                                sub-window is written and started
+``a_read_done``                 Once the token has left the read, no read runs
+``a_pair_count``                While pairs are taken, the pair index is at
+                                most the last, and the sub-window ends written
+                                or in flight are those of the pairs taken
+``a_sub_count``                 Once every pair is taken, they are all the
+                                sub-windows of the window
+``a_src_last``, ``a_fwd_last``  The final pair of a window ends a sub-window,
+                                and no pair follows it into the input register
+                                or the forward stage
+==============================  ==============================================
+
+In three runs of its make target
+(``make $PWD/build/formal/ptd_siso_engine.done_busy.pass``) the task took 2
+to 3 s and under 0.1 GB, on a shared machine with a load of about 20. With
+six more CPU-bound processes started beside it (three other proofs and
+three busy loops), it took 5 to 8 s in three runs. Faults planted in scratch
+copies of the engine make the task fail: ``done`` delayed by one register
+behind the clear of ``busy``, and the end flag of the backward stage set on
+every pair of the last sub-window. With the harness cut down to the two
+rules and run in ``mode bmc`` to depth 30, each fault fails ``a_done_busy``
+at step 16, and so does a restart while busy without the start assumption
+at step 18. These runs were made by hand and are not repeated by a make
+target.
 
 6.4 Results
 -----------
@@ -1759,7 +1811,7 @@ before ``a_fetch_mask`` was added, are listed below. The whole target, with the 
 tasks (all PASS, depth 49 to 78, 33 to 138 s each), took about 690 s of wall
 time on a shared machine with a load of 11 to 13. Each engine run is
 single-threaded. The array task ``stall`` and the engine task ``done_busy``,
-added after that run, took 12 s and 66 s on their own.
+added after that run, took 12 s and 2 to 3 s on their own.
 
 =================  ============  ==========  ===========  ========  ========
 Task               Harness       Ring        Engine       Depth     Time (s)

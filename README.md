@@ -147,7 +147,7 @@ section number without a document refers to the interface specification.
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2 with the completion writer's jobs-ahead input free; bounded depth 25 on rings of 4 with it held high, as in a long stream | proof | `make formal` |
 | Job-queue progress once the environment turns cooperative | completion within 16 + 4 (n - 1) cycles, unbounded; fetch within 40 + 8 (n - 1) cycles, bounded depth 60, cooperative within 6 cycles of reset | proof | `make formal` |
 | SISO array with stub engines: a cycle with the enable low never ends a run; controller switches jobs only while the array is idle | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 8, 5 invariants), 12 s | proof | `make formal` |
-| SISO engine started only while idle: `done` only while busy, and held in a cycle after one with the enable low | proven, unbounded (abc pdr), 66 s alone and 233 s within `.ci/run`, 0.5 GB | proof | `make formal` (`ptd_siso_engine.done_busy`) |
+| SISO engine started only while idle: `done` only while busy, and held in a cycle after one with the enable low | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 2, 11 invariants), 2 to 3 s alone and 5 to 8 s beside six CPU-bound processes, under 0.1 GB | proof | `make formal` (`ptd_siso_engine.done_busy`) |
 | `make formal` run time, 20 tasks two at a time, before the array task was added | about 690 s in all, longest task 138 s (`k64_m1`), load 11 to 13 | | `make -j2 formal` |
 | Deliberate test bugs | 45 of 45 closed in one pass (24 control, 21 datapath rows): 41 killed by their own test, M16 equivalent (eqy), M51, M52 and M53 equivalent (sequential miters, below), none waived, 732 s at 4 jobs within `.ci/run` on commit 02b03d8 | every row closed, at most two waived | `make mutants` (in `make ci`) |
 | Deliberate test bug M51 with the miter started from any equal state | equivalent from every start in which both copies agree, SymbiYosys proof (abc pdr) of `ptd_formal_llr_scale` against its mutated copy, 165 s, 0.2 GB | proof | `scripts/run_mutants.sh build/mutants 1 M51`, the script of `make mutants` |
