@@ -1829,6 +1829,18 @@ added, the six tasks passed again, run one at a time (``fetch2`` 11 s,
 ``fetch4`` 13 s, ``fetch_live2`` 40 s, ``cpl2`` 19 s, ``cpl4`` 27 s and
 ``cpl_live2`` 44 s).
 
+``cpl2`` and ``cpl_live2`` run abc pdr without its anytime schedule
+(``abc pdr -l`` in ``formal/ptd_jq.sby``, where the second ``-l`` turns off
+the one SymbiYosys adds). The schedule gives each property a time slice, so
+the search depends on the machine load. With it, ``cpl_live2`` took 985 s
+and 70 s in two runs of its make target on an unchanged tree, at loads of
+about 22 and 12. Without it, five runs of ``cpl_live2`` ended on the same
+invariant of 2,006 clauses at frame 36, and three of ``cpl2`` on one of
+1,975 clauses at frame 37. In two runs each at a load of 9 to 12, ``cpl2``
+took 45 s and 48 s and ``cpl_live2`` 41 s and 46 s. Beside three busy loops
+and three other proofs, two of which ended after 53 s and 74 s,
+``cpl_live2`` took 113 s.
+
 The fetch tasks hold at every depth. SymbiYosys checks the first three cycles
 from reset, then shows that any three consecutive cycles that meet every
 assertion are followed by a fourth that meets them too. At depth 2 the

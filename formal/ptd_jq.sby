@@ -7,6 +7,10 @@
 # descriptor bits from the model. cpl4 holds the completion writer's jobs-ahead
 # input high, as in a long stream, and the completion tasks on a ring of two
 # leave it free.
+#
+# SymbiYosys runs pdr with -l, whose anytime schedule gives each property a
+# time slice, so the search and its run time depend on the machine load. The
+# second -l turns the schedule off, and the search is the same in every run.
 
 [tasks]
 fetch2
@@ -31,10 +35,10 @@ cpl_live2: mode prove
 [engines]
 fetch2: smtbmc yices
 fetch4: smtbmc yices
-cpl2: abc pdr
+cpl2: abc pdr -l
 cpl4: abc bmc3
 fetch_live2: abc bmc3
-cpl_live2: abc pdr
+cpl_live2: abc pdr -l
 
 [script]
 fetch2: read_slang --top ptd_jq_formal -G RING_LOG=1 ptd_pkg.sv ptd_csr_if.sv ptd_dma_rd_if.sv ptd_dma_wr_if.sv ptd_job_if.sv ptd_ram_1r1w.sv ptd_jq_fetch.sv ptd_jq_ring.sv ptd_jq_qpp_stub.sv ptd_jq_check.sv ptd_jq_complete.sv ptd_jq_irq.sv ptd_job_queue.sv ptd_formal_calm.sv ptd_jq_formal.sv
