@@ -523,6 +523,28 @@ module tb_jq
   int        wr_err_count;
   bit        land_partial;
 
+  // Record write watch. Records are counted in take order from their take to
+  // their write request. A record must be requested at once while no record
+  // write is open, and beside an open write once no job is ahead.
+  localparam int START_CYCLES = 4;
+  localparam int TAIL_CYCLES = 8;
+  localparam int CPL_TRANSFERS = 4;
+
+  typedef struct {
+    int cycle;
+    int first;
+    int count;
+    int open;
+  } wr_log_t;
+
+  int      take_seq;
+  int      request_seq;
+  int      ack_seq;
+  int      take_cycle  [$];
+  wr_log_t wr_log      [$];
+  int      start_wait;
+  int      tail_wait;
+
   function automatic beat_t expected_record(int ring);
     beat_t      record = '0;
     submitted_t want;
@@ -588,6 +610,10 @@ module tb_jq
       partial_beside++;
     end
     if (entry.count == 8 && wr_queue.size() != 0) full_beside++;
+    // the retry writes again from the first record not acknowledged
+    if (wr_hold && wr_queue.size() == 0) request_seq = ack_seq;
+    request_seq += entry.count;
+
     // A write can start in the cycle of the failing response. It belongs to
     // the failed round, and only the first write after the round is a retry.
     if (wr_hold && wr_queue.size() != 0) begin
@@ -605,6 +631,8 @@ module tb_jq
         fail("record written into a full completion ring");
       end
     end
+    wr_log.push_back('{cycle: cycle, first: entry.first, count: entry.count,
+                     open: wr_queue.size()});
     wr_queue.push_back(entry);
     cpl_writes++;
     if (wr_queue.size() > wr_max_open) wr_max_open = wr_queue.size();
@@ -623,11 +651,47 @@ module tb_jq
       end
       cpl_mem[cpl_prod] = data;
       records++;
+      ack_seq++;
       records_by_ring[data[48]]++;
       cpl_prod = (cpl_prod + 1) % (1 << cpl_size);
       if (cpl_prod == 0) cpl_phase = 1 - cpl_phase;
     end
     last_ok_cycle = cycle;
+  endfunction
+
+  // Once per cycle, after the handshakes of the write port. A job counts as
+  // ahead while a descriptor read is open or a job submitted is not taken.
+  function automatic void watch_writes();
+    int waiting;
+    bit sent;
+    bit ahead;
+    if (|u_job_queue.done_ready) begin
+      take_seq++;
+      take_cycle.push_back(cycle);
+    end
+    waiting = take_seq - request_seq;
+    sent = wr_base_beat + wr_beats.size() == wr_assigned;
+    ahead = rd_queue.size() != 0 || submitted[0].size() + submitted[1].size() != take_seq - ack_seq;
+
+    if (!wr_hold && waiting > 0 && wr_queue.size() == 0 && !cpl_wr.req_valid) start_wait++;
+    else start_wait = 0;
+    if (start_wait == START_CYCLES + 1) begin
+      fail($sformatf("%0d records wait with no record write open", waiting));
+    end
+
+    if (!wr_hold && !ahead && waiting > 0 && wr_queue.size() < CPL_TRANSFERS && sent &&
+        !cpl_wr.req_valid) begin
+      tail_wait++;
+    end else begin
+      tail_wait = 0;
+    end
+    if (tail_wait == TAIL_CYCLES + 1) begin
+      fail($sformatf(
+           "last %0d records wait beside %0d open record writes with no job ahead",
+           waiting,
+           wr_queue.size()
+           ));
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -638,6 +702,13 @@ module tb_jq
       wr_assigned  = 0;
       wr_base_beat = 0;
       wr_hold      = 0;
+      take_seq     = 0;
+      request_seq  = 0;
+      ack_seq      = 0;
+      start_wait   = 0;
+      tail_wait    = 0;
+      take_cycle.delete();
+      wr_log.delete();
       cpl_wr.req_ready  <= 1'b0;
       cpl_wr.data_ready <= 1'b0;
       cpl_wr.rsp_valid  <= 1'b0;
@@ -677,6 +748,7 @@ module tb_jq
         end
         wr_base_beat += entry.count;
       end
+      watch_writes();
 
       cpl_wr.req_ready  <= wr_queue.size() < WR_OUTSTANDING && $urandom_range(0, 2) != 0;
       cpl_wr.data_ready <= $urandom_range(0, 2) != 0;
@@ -1770,6 +1842,285 @@ module tb_jq
   endtask
 
   // ===========================================================================
+  // Write decision corners
+  // ===========================================================================
+  // Record writes accepted since mark, by first slot, record count and
+  // whether another write was open (1) or none was (0)
+  task automatic expect_writes(input int mark, input int want_first[], input int want_count[],
+                               input int want_open[], input string what);
+    if (wr_log.size() - mark < want_first.size()) begin
+      fail($sformatf(
+           "%s: %0d record writes, expected at least %0d",
+           what,
+           wr_log.size() - mark,
+           want_first.size()
+           ));
+      return;
+    end
+    foreach (want_first[i]) begin
+      automatic wr_log_t got = wr_log[mark+i];
+      automatic string   where = "alone";
+      if (want_open[i] != 0) where = "beside an open write";
+      if (got.first != want_first[i] || got.count != want_count[i] ||
+          (got.open != 0) != (want_open[i] != 0)) begin
+        fail($sformatf(
+             "%s: write %0d covers %0d from slot %0d beside %0d open, expected %0d from %0d %s",
+             what,
+             i,
+             got.count,
+             got.first,
+             got.open,
+             want_count[i],
+             want_first[i],
+             where
+             ));
+      end
+    end
+  endtask
+
+  // Slow responses and a steady stream for the corners below
+  task automatic slow_stream(input int response_wait);
+    inject_dma_errors = 0;
+    wr_wait_extra     = response_wait;
+    fast_downstream   = 1;
+    hold_decoder      = 0;
+  endtask
+
+  task automatic end_slow_stream();
+    wr_wait_extra     = 0;
+    fast_downstream   = 0;
+    done_gap          = 0;
+    inject_dma_errors = 1;
+  endtask
+
+  typedef enum {
+    LAST_BAD_FIELD,
+    LAST_FETCH_ERR,
+    LAST_READ_AGAIN,
+    LAST_DMA_ERR
+  } last_kind_e;
+
+  localparam int LAST_TAKE_CYCLES = 30;
+
+  // Eleven decode jobs finish at least 20 cycles apart while the first record
+  // write waits 600 cycles for its response. The first record goes alone,
+  // the next eight share a full write beside it, and the last two go beside
+  // it as soon as the last job is taken. The last job fails a check, a
+  // descriptor read, or its data transfer, or it is read again after the
+  // failed descriptor before it.
+  task automatic last_job_fails(input last_kind_e kind);
+    int    mark = wr_log.size();
+    int    takes;
+    int    late;
+    int    want_first[] = '{0, 1, 9};
+    int    want_count[] = '{1, 8, 2};
+    int    want_open [] = '{0, 1, 1};
+    string what = $sformatf("last job %s", kind.name());
+    configure_rings(4, 3, 5);
+    enable(0, 1);
+    slow_stream(600);
+    done_gap = 20;
+    takes    = take_cycle.size();
+    for (int n = 0; n < 11; n++) begin
+      automatic fields_t f = legal_job(0);
+      automatic int resp = 0;
+      if (n == 10 && kind == LAST_BAD_FIELD) f = bad_job(0);
+      if (n == 10 && kind == LAST_FETCH_ERR) resp = 2;
+      if (n == 9 && kind == LAST_READ_AGAIN) resp = 3;
+      submit(0, f, resp, n == 10, 1);
+    end
+    if (kind == LAST_DMA_ERR) begin
+      wait (take_cycle.size() == takes + 10);
+      force_dma_error[0] = 1;
+    end
+    drain(what);
+    end_slow_stream();
+    expect_writes(mark, want_first, want_count, want_open, what);
+    if (take_cycle.size() != takes + 11) begin
+      fail($sformatf("%s: %0d records taken, expected 11", what, take_cycle.size() - takes));
+    end else if (wr_log.size() == mark + 3) begin
+      late = wr_log[mark+2].cycle - take_cycle[takes+10];
+      if (late > LAST_TAKE_CYCLES) begin
+        fail($sformatf("%s: last record requested %0d cycles after its take", what, late));
+      end
+      $display("%s: last record requested %0d cycles after its take", what, late);
+    end
+  endtask
+
+  task automatic test_cpl_last_fails();
+    for (int kind = LAST_BAD_FIELD; kind <= LAST_DMA_ERR; kind++)
+      last_job_fails(last_kind_e'(kind));
+  endtask
+
+  // Decode jobs wait behind a held decoder and are then released while every
+  // record write waits 300 cycles for its response
+  task automatic release_held_jobs(input int jobs);
+    hold_decoder = 1;
+    for (int n = 0; n < jobs; n++) submit(0, legal_job(0), 0, n == jobs - 1);
+    wait_cycles(600);
+    slow_stream(300);
+  endtask
+
+  // A 4 KiB boundary after slot 2 of the completion ring cuts the write of
+  // slots 1 to 8. The cut write waits for the write in flight, the full
+  // write from the boundary goes beside it, and the last seven go beside
+  // that one once every job is taken.
+  task automatic test_cpl_cut_page();
+    int mark;
+    int want_first[] = '{0, 1, 3, 11};
+    int want_count[] = '{1, 2, 8, 7};
+    int want_open [] = '{0, 0, 1, 1};
+    cpl_base = 48'h0000_3000_0FA0;
+    configure_rings(5, 3, 5);
+    enable(0, 1);
+    mark = wr_log.size();
+    release_held_jobs(18);
+    drain("record write cut at a 4 KiB boundary");
+    end_slow_stream();
+    expect_writes(mark, want_first, want_count, want_open, "record write cut at a 4 KiB boundary");
+    cpl_base = CPL_BASE;
+  endtask
+
+  // The ring end after slot 15 cuts the write of slots 14 to 21. It waits
+  // until the writes of slots 5 and 6 to 13 have their responses, and the
+  // next write starts at slot 0 with the phase turned.
+  task automatic test_cpl_cut_ring_end();
+    int mark;
+    int want_first[] = '{5, 6, 14, 0};
+    int want_count[] = '{1, 8, 2, 7};
+    int want_open [] = '{0, 1, 0, 1};
+    configure_rings(5, 3, 4);
+    enable(0, 1);
+    for (int n = 0; n < 5; n++) submit(0, legal_job(0));
+    drain("records before the ring end");
+    mark = wr_log.size();
+    release_held_jobs(18);
+    drain("record write cut at the ring end");
+    end_slow_stream();
+    expect_writes(mark, want_first, want_count, want_open, "record write cut at the ring end");
+  endtask
+
+  // Completion rings of two and four slots, so no write can reach eight
+  // records. Software first leaves the ring full for 1,500 cycles. Every
+  // record taken must still be written, and none past the free slots.
+  task automatic small_ring(input int cpl_log2);
+    int    size = 1 << cpl_log2;
+    int    mark;
+    int    widest = 0;
+    string what = $sformatf("completion ring of %0d", size);
+    configure_rings(4, 3, cpl_log2);
+    enable(0, 1);
+    slow_stream(150);
+    mark = wr_log.size();
+    for (int n = 0; n < 12; n++) submit(0, legal_job(0), 0, n == 11);
+    wait_cycles(1500);
+    expect_reg(12'h070, size - 1, $sformatf("%s: CPL_PROD while software waits", what));
+    if (take_seq != request_seq) begin
+      fail($sformatf("%s: %0d records taken and not written", what, take_seq - request_seq));
+    end
+    drain(what);
+    end_slow_stream();
+    for (int i = mark; i < wr_log.size(); i++) begin
+      if (wr_log[i].count > widest) widest = wr_log[i].count;
+    end
+    if (widest > size - 1) fail($sformatf("%s: a write of %0d records", what, widest));
+    $display("%s: 12 records in %0d writes of at most %0d", what, wr_log.size() - mark, widest);
+  endtask
+
+  task automatic test_cpl_small_rings();
+    small_ring(1);
+    small_ring(2);
+  endtask
+
+  localparam int RETRY_CYCLES = 12;
+
+  // A record write fails while jobs are ahead and a later write is in flight.
+  // CPL_PROD stops at its first record, nothing is written until CPL_ERR is
+  // cleared, and the retry starts at once from CPL_PROD. With the page cut
+  // of the completion ring after slot 2, the full write from the boundary
+  // fails after the cut write passed.
+  task automatic error_ahead(input bit page_cut);
+    int    index = page_cut ? 3 : 1;
+    int    mark;
+    int    clear_cycle;
+    int    retry;
+    string what = "full write fails with jobs ahead";
+    if (page_cut) begin
+      what     = "write at a page start fails with jobs ahead";
+      cpl_base = 48'h0000_3000_0FA0;
+    end
+    configure_rings(5, 3, 5);
+    reg_write(12'h084, 32'h8);
+    enable(0, 1);
+    mark = wr_log.size();
+    cpl_fail_plan.push_back(0);
+    if (page_cut) cpl_fail_plan.push_back(0);
+    cpl_fail_plan.push_back(2);
+    release_held_jobs(18);
+    wait (cpl_fail_plan.size() == 0);
+    wait (wr_queue.size() == 0);
+    wait_cycles(100);
+    expect_reg(12'h090, 32'h21, what);
+    expect_reg(12'h094, index, $sformatf("%s: CPL_ERR_INDEX", what));
+    expect_reg(12'h070, index, $sformatf("%s: CPL_PROD", what));
+    if (wr_log.size() - mark != (page_cut ? 4 : 3)) begin
+      fail($sformatf("%s: %0d writes before the retry", what, wr_log.size() - mark));
+    end
+    if (wr_log[$].cycle > last_err_cycle) fail($sformatf("%s: a write after the failure", what));
+
+    reg_write(12'h090, 32'h1);
+    clear_cycle = cycle;
+    wait (!wr_hold);
+    retry = wr_log[$].cycle - clear_cycle;
+    if (wr_log[$].first != index || wr_log[$].count != 8 || retry > RETRY_CYCLES) begin
+      fail($sformatf(
+           "%s: retry of %0d from slot %0d %0d cycles after the clear",
+           what,
+           wr_log[$].count,
+           wr_log[$].first,
+           retry
+           ));
+    end
+    drain(what);
+    end_slow_stream();
+    reg_write(12'h084, 0);
+    cpl_base = CPL_BASE;
+  endtask
+
+  task automatic test_cpl_error_ahead();
+    error_ahead(0);
+    error_ahead(1);
+  endtask
+
+  // Reset while a failed write holds the records and jobs are ahead, and
+  // again with two writes in flight and a partial group waiting. After each
+  // reset the last records of a stream go beside the write in flight.
+  task automatic test_reset_jobs_ahead();
+    configure_rings(5, 3, 5);
+    enable(0, 1);
+    cpl_fail_plan.push_back(2);
+    release_held_jobs(18);
+    wait (cpl_fail_plan.size() == 0);
+    wait_cycles(50);
+    enter_reset();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    test_reset_values();
+    last_job_fails(LAST_BAD_FIELD);
+
+    configure_rings(5, 3, 5);
+    enable(0, 1);
+    release_held_jobs(18);
+    wait (wr_queue.size() == 2);
+    wait_cycles(20);
+    enter_reset();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    test_reset_values();
+    last_job_fails(LAST_FETCH_ERR);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -1808,6 +2159,12 @@ module tb_jq
     test_cpl_page();
     test_cpl_error_inflight();
     test_cpl_share();
+    test_cpl_last_fails();
+    test_cpl_cut_page();
+    test_cpl_cut_ring_end();
+    test_cpl_small_rings();
+    test_cpl_error_ahead();
+    test_reset_jobs_ahead();
     test_reset_queues_full();
     test_cpl_lock();
     test_reset_in_traffic();
