@@ -1197,9 +1197,12 @@ Failed descriptor reads                        4.2      ``fetch_err``, ``fetch_e
                                                         ``dma_err_resp_swap``
 Record slots, one slot empty, slot order,      4.3      Manager checker (record writes), ``cpl_full_*``,
 writes within the ring end and 4 KiB, phase             ``cpl_page_ref``, ``cpl_phase_restart``,
-                                                        ``ring_size_edges``, interrupt reference
+                                                        ``ring_size_edges``, interrupt reference,
+                                                        ``test_cpl_cut_page`` and
+                                                        ``test_cpl_cut_ring_end`` of ``tb_jq``
 Full completion ring stalls, nothing dropped   4.3      ``cpl_full_2``, ``cpl_full_4``,
-                                                        ``cpl_full_inflight``, ``cpl_full_cons``
+                                                        ``cpl_full_inflight``, ``cpl_full_cons``,
+                                                        ``test_cpl_small_rings`` of ``tb_jq``
 Jobs held behind a full ring (25, 44, 20)      4.3      ``cpl_full_cons``
 Jobs of one ring complete in order             4.4      Record board of the driver, every run
 Producer index written while a read is in      4.4      ``db_during_fetch``, ``fetch_ring_ctrl``
@@ -1232,7 +1235,8 @@ Latency table and response pacing              6        Interrupt reference, ``i
                                                         ``status_busy``
 Failed record write and its retry              6        ``cpl_write_error``, ``cpl_err_keep``,
                                                         ``cpl_err_inflight``, ``cpl_err_wrap``,
-                                                        ``soak_cpl_err_race*`` (known failures)
+                                                        ``soak_cpl_err_race*`` (known failures),
+                                                        ``test_cpl_error_ahead`` of ``tb_jq``
 Field checks and their order                   7        ``param_checks``, ``desc_bounds``, ``badparam``,
                                                         ``test-jq``
 LLRs, circular buffer, puncturing, shifts,     8.1 to   Model cases, ``soft_sat_shift``,
@@ -1250,7 +1254,10 @@ Encoder function                               11       Model cases (``encode_mi
                                                         ``corner_enc_edges``), ``test-enc``
 Encode rate of 16 bits per cycle               11       ``enc_stream_*``, ``enc_place_*``,
                                                         ``test_cpl_share`` of ``tb_jq`` (record writes
-                                                        of a stream share one burst), ``enc-sweep``
+                                                        of a stream share one burst),
+                                                        ``test_cpl_last_fails`` of ``tb_jq`` (the last
+                                                        records go beside the write in flight),
+                                                        ``enc-sweep``
 Encode record after its own output write       11       ``cpl_after_data``
 Failed encode transfers                        11       ``stream_enc_faults``, ``dma_err_each_kind``,
                                                         ``+check_job_xfers`` runs
