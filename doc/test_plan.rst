@@ -1929,8 +1929,9 @@ engine, wired as in ``ptd_siso_engine``, where the LLR outputs feed only the
 scaling stage. The last flag runs beside valid through both stages, with the
 same enable, and the scaling stage gates its output flag with valid, so a
 flag set while valid is low is never seen, whatever the start state. From
-the equal free start, M51 took 165 s and 0.2 GB (``scripts/run_mutants.sh
-build/mutants 1 M51``). Run by hand on a scratch copy with the same flow, the
+the equal free start, M51 took 248 s and 0.2 GB with the time-sliced
+schedule of abc pdr turned off, and 213 s with it on
+(``scripts/run_mutants.sh build/mutants 1 M51``). Run by hand on a scratch copy with the same flow, the
 same bug together with the valid term of the scaling stage dropped fails at
 step 1. With the reset start of the earlier runner, three variants were run
 by hand to show that the proof can fail: that one, a last flag cleared in

@@ -231,9 +231,11 @@ EOF
 # of registers but those named REG becomes one register with both next-state
 # inputs asserted equal, and the miter, those compares and the assertions of
 # the harness are proven together by k-induction (smtbmc with Yices, depth
-# 10), with the invariants written in the harness.
+# 10), with the invariants written in the harness. SymbiYosys already gives
+# pdr -l, whose time-sliced schedule makes the run time depend on the load, so
+# the second -l turns it off and every run takes the same search.
 prove_unit() {
-  local copy=$1 top mode apart gold="" gate="" source list=rtl/ptd_default.f engine=abc\ pdr
+  local copy=$1 top mode apart gold="" gate="" source list=rtl/ptd_default.f engine=abc\ pdr\ -l
   read -r top mode apart <<< "$2"
   [ -f "formal/$top.f" ] && list=formal/$top.f
   [ "$mode" = share ] && engine=smtbmc\ yices

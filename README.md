@@ -150,7 +150,7 @@ section number without a document refers to the interface specification.
 | SISO engine started only while idle: `done` only while busy, and held in a cycle after one with the enable low | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 2, 11 invariants), 2 to 3 s alone and 5 to 8 s beside six CPU-bound processes, under 0.1 GB | proof | `make formal` (`ptd_siso_engine.done_busy`) |
 | `make formal` run time, 20 tasks two at a time, before the array task was added | about 690 s in all, longest task 138 s (`k64_m1`), load 11 to 13 | | `make -j2 formal` |
 | Deliberate test bugs | 45 of 45 closed in one pass (24 control, 21 datapath rows): 41 killed by their own test, M16 equivalent (eqy), M51, M52 and M53 equivalent (sequential miters, below), none waived, 732 s at 4 jobs within `.ci/run` on commit 02b03d8 | every row closed, at most two waived | `make mutants` (in `make ci`) |
-| Deliberate test bug M51 with the miter started from any equal state | equivalent from every start in which both copies agree, SymbiYosys proof (abc pdr) of `ptd_formal_llr_scale` against its mutated copy, 165 s, 0.2 GB | proof | `scripts/run_mutants.sh build/mutants 1 M51`, the script of `make mutants` |
+| Deliberate test bug M51 with the miter started from any equal state | equivalent from every start in which both copies agree, SymbiYosys proof (abc pdr without its time-sliced schedule) of `ptd_formal_llr_scale` against its mutated copy, 248 s, 0.2 GB | proof | `scripts/run_mutants.sh build/mutants 1 M51`, the script of `make mutants` |
 | Deliberate test bugs M52 and M53 in `ptd_siso_array` (control rows) | equivalent from reset, k-induction on the array with stub units against its mutated copy, with a controller that switches jobs only while the array is idle, about 5 s each | proof | `scripts/run_mutants.sh build/mutants 1 M52` and `M53` |
 | Synthesis of the layout pieces under the port budgets, 450 MHz, WC, cells (worst setup) | encoder body 43,480 (+181.9 ps), encoder core without the table check 18,222 (+212.4), one table-check part 24,977 (+387.7), encoder output 31,991 (+224.8); DMA write clients 18,187 (+182.3), DMA read clients 39,980 (+166.7); derm write-back 27,156 (+70.6); `ptd_siso_engine` 55,654 (7,204 flops, +543.8 before its reset arrival of 0.35); SISO array without engines, row buffers and pool 27,252 (2,556 flops, +26.7), boundary-metric pool 26,352 (16 macros, +333.0), one row buffer 7,508 (768 flops, +194.9). The encoder figures are of tree 8fd1483, before the job-done entries of its body and output files, the DMA clients of tree 487e914 | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` |
 | Timing of the synthesized netlists of the storage and control pieces under the budget files of this release (synthesis does not read the port arrivals, so each netlist was synthesized once and timed again with the later budget files, not synthesized again) | `ptd_job_queue` 42,190 cells (+55.8 ps), `ptd_csr` 2,795 (317 flops, +140.9), `ptd_agu_table` 50,359 (96 macros, +116.3), `ptd_llr_store` 13,616 (16 macros, +447.8, synthesized again after its decode tail took a register), `ptd_ext_sets` 42,771 (128 macros, +224.7), `ptd_perm_net` 49,531 (+64.9), extrinsic sub-banks 1,162 (48 macros, +225.5); with the budget files before them, the job queue failed by 430.6 ps, the table RAM by 292.4 ps, the channel store by 20.6 ps, the permutation network by 214.2 ps, and the extrinsic sets passed by 2.5 ps | no negative slack | `make -C syn synth DESIGN_NAME=<piece>` followed by OpenSTA on its `1_synth` netlist with `syn/constraint.sdc` (no make target of its own) |
