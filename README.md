@@ -178,7 +178,7 @@ of the array, and the extrinsic
 store as its sub-banks and its output sets.
 
 The table below is the output of `make -C syn pnr-report` on the commit it
-names, which no later commit of this release changes for any piece. Nine
+names, which no later commit of this release changes for any piece. Ten
 pieces pass, laid out under these port budgets on the tree in their row and
 kept unchanged since, which `scripts/equiv_piece.sh` shows for each
 (`eq` in the last column). The DMA body was laid out under the budgets on
@@ -189,7 +189,7 @@ row fails. Every other row is a layout of an earlier tree and of the earlier
 port delays, and its figures are not sign-off of this release.
 
 ```
-release d0f9ebc
+release fea6052
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
@@ -199,7 +199,7 @@ ptd_array_pool            FAIL no kept reports
 ptd_array_rowbuf              7508      7486      7486         0     240.3      85.5     542.1      50.1   aebcd97      0:50       3.4  pass eq d666fac
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
-ptd_iter_ctrl_flat           20534     24754     24754         0     786.6      46.0    1274.7      43.0   0b7dca7      1:18       7.9  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_iter_ctrl_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
+ptd_iter_ctrl_flat           20534     23353     23353         0     293.4      65.9     592.7      42.8   aebcd97      2:59       7.6  pass eq a7f2528
 ptd_llr_store_flat        FAIL no kept reports
 ptd_ext_banks_flat            1162     10522     10522         0     617.7     101.9     656.6      51.4   fdb94be      0:21       5.3  pass eq d666fac
 ptd_csr_flat                  2795      3186      3186         0     344.3      35.9     651.7      51.5   6527068      0:11       2.5  pass eq d666fac
@@ -302,14 +302,15 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
 * Layout sign-off at WC and BC under the port budgets is missing for most
-  pieces (table in the Layout section). Nine pieces pass on this release:
+  pieces (table in the Layout section). Ten pieces pass on this release:
   the CSR, the output writer, the derm body, byte window and write-back, the
-  extrinsic sub-banks, one channel row buffer, the default-build AGU without
+  extrinsic sub-banks, one channel row buffer, the iteration control (setup
+  +293.4 ps at WC, hold +42.8 ps at BC), the default-build AGU without
   its table RAM (setup +391.4 ps at WC) and the DMA write clients
   (setup +25.2 ps at WC after the write-back and grant fixes, where the
   layout before them failed by 170.7 ps). The SISO engine, the permutation
   network, the job queue, the table RAM, the channel store, the extrinsic
-  output sets, the DMA read clients, the iteration control, the derm
+  output sets, the DMA read clients, the derm
   expansion, the encoder pieces, the boundary-metric pool and the rest
   of the array have not been laid out under these budgets. The DMA write
   clients have the least setup margin of the passing pieces, and the derm
