@@ -430,6 +430,12 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
     `sum_last`, is proven equivalent from every start in which both copies
     agree and is row M51. Row M48 is caught only by a unit run that abandons
     a half-iteration, which the top level never does.
+  - The job-queue unit bench (`dv/unit/jq/tb_jq.sv`) is read by no lint
+    target. Read by slang by hand, it gives 19 errors for packages imported
+    twice, which Verilator accepts, and none in its record-write tests.
+  - The record-write tests of the job-queue bench watch the take of a
+    record inside the block (`done_ready` of the job queue), not at the
+    ports.
 * Three arrays over 4,096 bits are held in flops, with the reasons in
   Architecture section 8 (Memories). They are the 6,144-bit `seen` array of
   `ptd_agu_table`, the two `ptd_enc_seen` parts of 3,072 bits each and the
