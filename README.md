@@ -189,7 +189,7 @@ row fails. Every other row is a layout of an earlier tree and of the earlier
 port delays, and its figures are not sign-off of this release.
 
 ```
-release fea6052
+release 8db380a
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
 ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
@@ -207,7 +207,7 @@ ptd_output_flat               8776     12206     12206         0     398.6      
 ptd_agu_body_flat            21337     25681     25681         0     391.4      77.8     596.2      43.0   aebcd97      1:16       8.1  pass eq 4064546
 ptd_derm_body_flat           19336     25067     25067         0     129.2      83.7     396.3      49.1   aebcd97      1:00       8.2  pass eq 4f6c6a6
 ptd_derm_bytes_flat          14983     14874     14874         0     117.2      56.4     410.1      51.7   cae2608      1:07       5.2  pass eq d666fac
-ptd_derm_expand_flat         28219     27635     27635         0     336.9      99.1     848.2      47.7   34f589b      0:32       8.5  FAIL tree 34f589b is not the release, changed syn/budget/ptd_derm_expand_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_derm_expand_flat         28219     28793     28793         0     -19.2      75.1     431.5      49.2   aebcd97      2:15       8.5  FAIL setup WC -19.2 ps
 ptd_derm_wb_flat             27156     26849     26849         0      47.3      70.7     344.3      35.3   aebcd97      2:15       8.7  pass eq d666fac
 ptd_dma_body_flat            28200     33847     33847         0     140.5      48.6     542.1      19.7   cae2608      1:36      10.8  FAIL tree cae2608 is not the release, changed rtl/ptd_derm_wb.sv rtl/ptd_dma_burst_gen.sv rtl/ptd_dma_rd_client.sv rtl/ptd_job_queue.sv ..., no proof from reset
 ptd_dma_rd_clients_flat      40016     46326     46326         0     573.3      59.8     914.9      29.3   8410342      0:46      16.2  FAIL tree 8410342 is not the release, changed syn/budget/ptd_dma_rd_clients_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
@@ -310,9 +310,10 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   (setup +25.2 ps at WC after the write-back and grant fixes, where the
   layout before them failed by 170.7 ps). The SISO engine, the permutation
   network, the job queue, the table RAM, the channel store, the extrinsic
-  output sets, the DMA read clients, the derm
-  expansion, the encoder pieces, the boundary-metric pool and the rest
-  of the array have not been laid out under these budgets. The DMA write
+  output sets, the DMA read clients, the encoder pieces, the boundary-metric pool and the rest
+  of the array have not been laid out under these budgets. The derm
+  expansion was laid out under them and fails setup at WC by 19.2 ps (hold
+  +49.2 ps at BC), with its path not yet read. The DMA write
   clients have the least setup margin of the passing pieces, and the derm
   write-back the next (47.3 ps). The rest of the array has 6,009 ports on
   about 3,200 um2 of cells, so its pin placement is the main risk of its
