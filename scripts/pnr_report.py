@@ -12,6 +12,7 @@ CORNERS = ("WC", "BC")
 SIGNOFF = {
     "design": re.compile(r"design (\S+)$"),
     "parasitics": re.compile(r"parasitics (spef|global_routing)$"),
+    "latency": re.compile(r"latency (\d+) late (\d+\.\d) early (\d+\.\d)$"),
     "nets": re.compile(r"nets (\d+) routed (\d+)$"),
     "slack": re.compile(r"(setup|hold) (WC|BC) (-?\d+(?:\.\d+)?)$"),
 }
@@ -31,8 +32,8 @@ def read_signoff(path):
         else:
             raise ValueError(f"{path}: unparsed line: {line!r}")
     slack = {(check, corner): float(value) for check, corner, value in values.get("slack", [])}
-    if "nets" not in values or len(slack) != 2 * len(CORNERS):
-        raise ValueError(f"{path}: nets or slack lines missing")
+    if "nets" not in values or "latency" not in values or len(slack) != 2 * len(CORNERS):
+        raise ValueError(f"{path}: nets, latency or slack lines missing")
     nets, routed = map(int, values["nets"][0])
     return nets, routed, slack
 
@@ -107,7 +108,8 @@ def commit_of(name):
 # the macro RAM wrappers, the piece's own wrapper, the cut, the flop map and
 # config.mk. The other wrappers are read as well but elaborate other tops.
 # The layout files add the constraints with the piece's own port arrivals,
-# the clock-tree hook, the macro placement and the sign-off script.
+# the clock-tree hook and the macro placement. The sign-off script is judged
+# on its own tree (judge.txt).
 def piece_files(piece, *trees):
     logic = {"rtl/ptd_default.f", "rtl/asap7", f"syn/{piece}.sv", "syn/cut.tcl",
              "syn/dff_map.v", "syn/config.mk"}
@@ -117,7 +119,7 @@ def piece_files(piece, *trees):
             raise ValueError(f"no rtl/ptd_default.f in {tree}")
         logic.update(line.strip() for line in listed.stdout.splitlines() if line.strip())
     layout = {"syn/constraint.sdc", f"syn/budget/{piece}.tcl", "syn/cts_latency.tcl",
-              f"syn/{piece}_macros.tcl", "syn/signoff.tcl"}
+              f"syn/{piece}_macros.tcl"}
     return sorted(logic), sorted(layout)
 
 
@@ -165,6 +167,15 @@ def judge_tree(piece, tree, release, equiv_path):
     return f"eq {proof[:7]}", None
 
 
+# The sign-off script that wrote signoff.rpt must be the release's own
+def judge_script(judge, release):
+    if judge.endswith("-modified"):
+        return f"judged by a sign-off script of no commit ({judge})"
+    if changed_files(commit_of(judge), release, ["syn/signoff.tcl"]):
+        return f"judged by the sign-off script of {judge}, changed since"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description="layout table of the kept reports")
     parser.add_argument("--release", default="HEAD")
@@ -193,6 +204,8 @@ def main():
             drc = read_drc(reports / "5_route_drc.rpt")
             seconds, peak_kb = read_steps(reports / "steps.txt")
             tree = read_tree(reports / "tree.txt")
+            judge = read_tree(reports / "judge.txt")
+            judge_fault = judge_script(judge, release)
             note, tree_fault = judge_tree(unit, tree, release, reports / "equiv.txt")
         except (OSError, ValueError) as error:
             print(f"{unit:<24}  FAIL {error}")
@@ -213,6 +226,8 @@ def main():
                    if value < 0.0]
         if tree_fault:
             faults.append(tree_fault)
+        if judge_fault:
+            faults.append(judge_fault)
         failed |= bool(faults)
         print(f"{unit:<24}" + "".join(f"{str(f):>10}" for f in figures[1:]) +
               (f"  FAIL {'; '.join(faults)}" if faults else f"  pass {note}".rstrip()))

@@ -22,7 +22,7 @@ PNR_UNITS ?= ptd_siso_engine ptd_perm_net_flat ptd_ext_sets_flat ptd_siso_array_
              ptd_dma_wr_clients_flat ptd_encoder_body_flat ptd_enc_core_flat ptd_enc_seen \
              ptd_enc_output_flat
 
-.PHONY: fresh synth floorplan pnr pnr-all pnr-report keep keep-synth timing units equiv equiv-kept
+.PHONY: fresh synth floorplan pnr signoff pnr-all pnr-report keep keep-signoff keep-synth timing units equiv equiv-kept
 
 # The flow does not see a change of the constraints, the port arrivals of the
 # piece or the clock-tree hook, so a work folder synthesized before such a
@@ -53,6 +53,12 @@ SIGNOFF_RPT = $(WORK)/reports/asap7/$(DESIGN_NAME)/base/signoff.rpt
 pnr: fresh
 	test -n "$(FLOW_HOME)"
 	$(FLOW) finish
+	$(MAKE) signoff
+
+# Sign-off of a finished layout, also on its own to judge a kept layout again
+# with the sign-off script of this tree
+signoff:
+	test -n "$(FLOW_HOME)"
 	rm -f $(SIGNOFF_RPT)
 	$(FLOW) run RUN_SCRIPT=$(abspath signoff.tcl) RUN_LOG_NAME_STEM=signoff
 	test -s $(SIGNOFF_RPT)
@@ -91,6 +97,13 @@ cd $(KEEP_LOGS) && grep -H '^Elapsed time' *.log > $(abspath $(KEEP_DIR))/steps.
 ! grep -rlF -e '$(FLOW_HOME)' -e '$(abspath ..)' -e '$(WORK)' $(KEEP_DIR)
 endef
 
+# Commit of the sign-off script that wrote signoff.rpt, which can be later
+# than the layout when a kept layout is judged again
+define KEEP_JUDGE
+{ git rev-parse --short=7 HEAD; git diff --quiet HEAD -- signoff.tcl || echo modified; } \
+  | paste -sd- > $(KEEP_DIR)/judge.txt
+endef
+
 keep:
 	test -s $(SIGNOFF_RPT)
 	rm -rf $(KEEP_DIR)
@@ -99,6 +112,15 @@ keep:
 	  sed '/^Found gzip magic/d' $(KEEP_REPORTS)/$$report > $(KEEP_DIR)/$$report || exit 1; \
 	done
 	$(KEEP_TAIL)
+	$(KEEP_JUDGE)
+
+# A kept layout judged again replaces only its sign-off report, from the work
+# folder of the same tree
+keep-signoff:
+	test -s $(SIGNOFF_RPT)
+	test "$$(cat $(KEEP_DIR)/tree.txt)" = "$$(git -C $(WORK) rev-parse --short=7 HEAD)"
+	sed '/^Found gzip magic/d' $(SIGNOFF_RPT) > $(KEEP_DIR)/signoff.rpt
+	$(KEEP_JUDGE)
 
 # The same for a synthesis with its slow-corner timing and unit breakdown
 keep-synth:
