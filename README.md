@@ -177,45 +177,53 @@ array as one engine, one row buffer, its boundary-metric pool and the rest
 of the array, and the extrinsic
 store as its sub-banks and its output sets.
 
+The sign-off script (`syn/signoff.tcl`) takes the worst slack over every
+path group, the paths into the outputs included, and times the ports
+against a virtual clock at the midpoint of the routed tree's mean arrival
+at WC and BC. Up to tree f5fa193 it read the core-clock group only, so no
+path into an output was judged. Judged again over every group against the
+virtual clock of clock-tree synthesis, nine of the ten layouts of the port
+budgets failed hold at BC on an output by 19.5 to 42.4 ps, because the
+routed trees came out 40 to 120 ps earlier at both corners than the tree of
+clock-tree synthesis that their repair had used.
+
 The table below is the output of `make -C syn pnr-report` on the commit it
-names, which no later commit of this release changes for any piece. Ten
-pieces pass, laid out under these port budgets on the tree in their row and
-kept unchanged since, which `scripts/equiv_piece.sh` shows for each
-(`eq` in the last column). The DMA body was laid out under the budgets on
-tree cae2608 with every check met (setup +140.5 ps at WC, hold +19.7 ps at
-BC). Its induction against this release passed, but the bounded check from
-reset did not finish within 5,400 s at depth 3 (3,600 s at depth 4), so the
-row fails. Every other row is a layout of an earlier tree and of the earlier
-port delays, and its figures are not sign-off of this release.
+names. A row passes when its layout is of a tree whose files of the piece
+are unchanged since (`same`) or proven by `scripts/equiv_piece.sh` (`eq`),
+and its reports were written by the sign-off script of this release
+(`judge.txt`). The layouts of tree aebcd97 were judged again from their
+work folders. Every row that fails on its tree is a layout of an earlier
+tree, port delays or sign-off, and its figures are not sign-off of this
+release.
 
 ```
-release 8db380a
+release 567f7df
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
-ptd_siso_engine              55654     55848     55848         0     458.6     101.2    1093.9      49.8   0b7dca7      3:27      16.7  FAIL tree 0b7dca7 is not the release, changed syn/budget/ptd_siso_engine.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/asap7/ptd_ram_sp_asap7.sv ..., no proof from reset
-ptd_perm_net_flat            49531     56981     56981         0     322.0      79.4    1022.3      33.7   8e8d557      1:41      18.9  FAIL tree 8e8d557 is not the release, changed syn/budget/ptd_perm_net_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_siso_engine           FAIL signoff/ptd_siso_engine/signoff.rpt: nets, latency or slack lines missing
+ptd_perm_net_flat         FAIL signoff/ptd_perm_net_flat/signoff.rpt: nets, latency or slack lines missing
 ptd_ext_sets_flat         FAIL no kept reports
 ptd_siso_array_flat       FAIL no kept reports
 ptd_array_pool            FAIL no kept reports
-ptd_array_rowbuf              7508      7486      7486         0     240.3      85.5     542.1      50.1   aebcd97      0:50       3.4  pass eq d666fac
+ptd_array_rowbuf              7508      7486      7486         0      70.9      67.5     342.7      50.1   aebcd97      0:50       3.4  FAIL tree aebcd97 proven against d666fac, changed since syn/config.mk
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
-ptd_iter_ctrl_flat           20534     23353     23353         0     293.4      65.9     592.7      42.8   aebcd97      2:59       7.6  pass eq a7f2528
+ptd_iter_ctrl_flat           20534     23353     23353         0     201.1      21.9     388.1      12.3   aebcd97      2:59       7.6  FAIL tree aebcd97 proven against a7f2528, changed since syn/config.mk
 ptd_llr_store_flat        FAIL no kept reports
-ptd_ext_banks_flat            1162     10522     10522         0     617.7     101.9     656.6      51.4   fdb94be      0:21       5.3  pass eq d666fac
-ptd_csr_flat                  2795      3186      3186         0     344.3      35.9     651.7      51.5   6527068      0:11       2.5  pass eq d666fac
-ptd_output_flat               8776     12206     12206         0     398.6      48.3     623.9      50.7   fdb94be      0:33       4.3  pass eq d666fac
-ptd_agu_body_flat            21337     25681     25681         0     391.4      77.8     596.2      43.0   aebcd97      1:16       8.1  pass eq 4064546
-ptd_derm_body_flat           19336     25067     25067         0     129.2      83.7     396.3      49.1   aebcd97      1:00       8.2  pass eq 4f6c6a6
-ptd_derm_bytes_flat          14983     14874     14874         0     117.2      56.4     410.1      51.7   cae2608      1:07       5.2  pass eq d666fac
-ptd_derm_expand_flat         28219     28793     28793         0     -19.2      75.1     431.5      49.2   aebcd97      2:15       8.5  FAIL setup WC -19.2 ps
-ptd_derm_wb_flat             27156     26849     26849         0      47.3      70.7     344.3      35.3   aebcd97      2:15       8.7  pass eq d666fac
-ptd_dma_body_flat            28200     33847     33847         0     140.5      48.6     542.1      19.7   cae2608      1:36      10.8  FAIL tree cae2608 is not the release, changed rtl/ptd_derm_wb.sv rtl/ptd_dma_burst_gen.sv rtl/ptd_dma_rd_client.sv rtl/ptd_job_queue.sv ..., no proof from reset
-ptd_dma_rd_clients_flat      40016     46326     46326         0     573.3      59.8     914.9      29.3   8410342      0:46      16.2  FAIL tree 8410342 is not the release, changed syn/budget/ptd_dma_rd_clients_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_dma_wr_clients_flat      18080     23776     23776         0      25.2      75.2     182.5      13.6   aebcd97      1:42       8.1  pass eq d666fac
-ptd_encoder_body_flat        40345     43997     43997         0     350.8     102.7     830.0      50.5   8410342      0:51      15.8  FAIL tree 8410342 is not the release, changed syn/budget/ptd_encoder_body_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_enc_core_flat            18353     20239     20239         0     723.4      66.6    1003.7      32.8   34f589b      0:19       6.6  FAIL tree 34f589b is not the release, changed syn/budget/ptd_enc_core_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_enc_seen                 24977     20814     20814         0     424.6     132.2     884.0      64.3   f74b011      0:31       8.8  FAIL tree f74b011 is not the release, changed syn/budget/ptd_enc_seen.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
-ptd_enc_output_flat          31991     33003     33003         0     326.8      97.7     823.1      22.0   f74b011      0:34      11.8  FAIL tree f74b011 is not the release, changed syn/budget/ptd_enc_output_flat.tcl syn/constraint.sdc syn/cts_latency.tcl rtl/ptd_agu.sv ..., no proof from reset
+ptd_ext_banks_flat            1162     10522     10522         0       1.5     -13.1     241.3      45.1   06f9f8c      0:19       5.3  FAIL hold WC -13.1 ps; tree 06f9f8c is not the release, changed syn/config.mk, no proof from reset
+ptd_csr_flat                  2795      3186      3186         0     159.6      26.9     326.0       0.0   06f9f8c      0:13       2.5  FAIL tree 06f9f8c is not the release, changed syn/config.mk, no proof from reset
+ptd_output_flat           FAIL signoff/ptd_output_flat/signoff.rpt: nets, latency or slack lines missing
+ptd_agu_body_flat            21337     25681     25681         0      24.0      27.8     130.5      21.0   aebcd97      1:16       8.1  FAIL tree aebcd97 proven against 4064546, changed since syn/config.mk
+ptd_derm_body_flat           19336     25067     25067         0     -24.0      27.7     104.2      19.2   aebcd97      1:00       8.2  FAIL setup WC -24.0 ps; tree aebcd97 proven against 4f6c6a6, changed since syn/config.mk
+ptd_derm_bytes_flat       FAIL signoff/ptd_derm_bytes_flat/signoff.rpt: nets, latency or slack lines missing
+ptd_derm_expand_flat         28219     28793     28793         0      -3.2      23.1     421.9      24.4   aebcd97      2:15       8.5  FAIL setup WC -3.2 ps; tree aebcd97 proven against 8db380a, changed since syn/config.mk
+ptd_derm_wb_flat             27156     26849     26849         0     -35.0       9.7     187.6       4.6   aebcd97      2:15       8.7  FAIL setup WC -35.0 ps; tree aebcd97 proven against d666fac, changed since syn/config.mk
+ptd_dma_body_flat            28287     34141     34141         0     114.4      16.4     356.2      23.9   aebcd97      1:22      11.0  FAIL tree aebcd97 proven against f5fa193, changed since syn/config.mk
+ptd_dma_rd_clients_flat   FAIL signoff/ptd_dma_rd_clients_flat/signoff.rpt: nets, latency or slack lines missing
+ptd_dma_wr_clients_flat      18080     23776     23776         0      99.2      23.5     256.5      13.6   aebcd97      1:42       8.1  FAIL tree aebcd97 proven against d666fac, changed since syn/config.mk
+ptd_encoder_body_flat     FAIL signoff/ptd_encoder_body_flat/signoff.rpt: nets, latency or slack lines missing
+ptd_enc_core_flat            17673     20103     20103         0      75.7      10.0     283.5      12.5   aebcd97      1:00       6.5  FAIL tree aebcd97 proven against f5fa193, changed since syn/config.mk
+ptd_enc_seen                 24977     20928     20928         0     109.5      66.6     353.8      35.5   aebcd97      1:32       8.4  FAIL tree aebcd97 proven against f5fa193, changed since syn/config.mk
+ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, latency or slack lines missing
 ```
 
 ## Known issues
