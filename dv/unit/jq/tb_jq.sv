@@ -1628,6 +1628,29 @@ module tb_jq
     cpl_base = CPL_BASE;
   endtask
 
+  // Twenty jobs held in both units and then let go at once, into record
+  // writes that answer slowly. The hold is set before the rings are enabled,
+  // because the stage models draw no random numbers while held. With
+  // fail_multi the first write of two or more records fails and its first
+  // half lands in memory.
+  task automatic release_both_held(input bit enable_rings, input int wait_extra,
+                                   input bit fail_multi);
+    hold_decoder = 1;
+    hold_encoder = 1;
+    if (enable_rings) enable_both();
+    for (int n = 0; n < 20; n++) submit(n % 2, legal_job(n % 2), 0, n >= 18);
+    wait_cycles(600);
+    wr_wait_extra   = wait_extra;
+    fast_downstream = 1;
+    if (fail_multi) begin
+      wr_max_open     = 0;
+      land_partial    = 1;
+      fail_next_multi = 1;
+    end
+    hold_decoder = 0;
+    hold_encoder = 0;
+  endtask
+
   // A failed record write with later record writes in flight. The failed
   // write carries several records and its first half lands in memory, as
   // when the memory stores part of a burst that it answers with an error.
@@ -1636,20 +1659,9 @@ module tb_jq
     configure_rings(4, 4, 5);
     inject_dma_errors = 0;
     reg_write(12'h084, 32'h8);
-    hold_decoder = 1;
-    hold_encoder = 1;
-    enable_both();
-    for (int n = 0; n < 20; n++) submit(n % 2, legal_job(n % 2), 0, n >= 18);
-    wait_cycles(600);
-    wr_max_open     = 0;
-    wr_wait_extra   = 400;
-    fast_downstream = 1;
-    land_partial    = 1;
     // The first write that carries two or more records fails. Which write
     // that is depends on how the block groups records into bursts.
-    fail_next_multi = 1;
-    hold_decoder    = 0;
-    hold_encoder    = 0;
+    release_both_held(1, 400, 1);
     wait (!fail_next_multi);
     wait (wr_queue.size() == 0);
     wait_cycles(20);
@@ -1693,16 +1705,9 @@ module tb_jq
     $display("12 trickled records in %0d writes, %0d of them beside an open write",
              cpl_writes - writes, partial_beside);
 
-    done_gap     = 0;
-    full_beside  = 0;
-    hold_decoder = 1;
-    hold_encoder = 1;
-    for (int n = 0; n < 20; n++) submit(n % 2, legal_job(n % 2), 0, n >= 18);
-    wait_cycles(600);
-    wr_wait_extra   = 300;
-    fast_downstream = 1;
-    hold_decoder    = 0;
-    hold_encoder    = 0;
+    done_gap    = 0;
+    full_beside = 0;
+    release_both_held(0, 300, 0);
     drain("records in a burst");
     if (full_beside == 0) fail("no full record write went beside an open write");
     wr_wait_extra     = 0;
