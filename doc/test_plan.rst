@@ -368,16 +368,22 @@ Runs                                Section  Rule and check
 ``cpl_cons_take_min``                        four, so of two more jobs the first takes the last
                                              free slot and the second waits. A CPL_CONS write
                                              that frees one slot is swept one cycle per round,
-                                             from 3 cycles before the first job's
-                                             hard-decision write response to 3 cycles after
-                                             its record write, which bound the take. Each
-                                             round reads CPL_CONS back and receives both
-                                             records, and the second record write must start
-                                             after the CPL_CONS write takes effect. The memory
-                                             answers after a fixed 20 cycles, and the run
-                                             fails when a cycle of the window is left out
-                                             because a round moved the timing of the first.
-                                             Both runs fail on that check (section 1.8).
+                                             from 3 cycles before the first job's hard-decision
+                                             write response to 3 cycles after its record write,
+                                             which bound the take. Each round is counted from
+                                             its own hard-decision response and aimed from its
+                                             own hard-decision write request, because the
+                                             response can move by a cycle against the doorbell
+                                             and against the request. A round counts for the
+                                             cycle it hits, unless its record write moved
+                                             against its response, and a cycle still left out
+                                             is aimed at again, in up to six rounds. Each round
+                                             reads CPL_CONS back and receives both records
+                                             within 20,000 cycles of the write, and the second
+                                             record write must start after the CPL_CONS write
+                                             takes effect. The memory answers after a fixed 20
+                                             cycles, and the run fails when a cycle of the
+                                             window is left out.
 ``enc_stale_qpp_31`` and            8.6      A QPP job (K = 40, F1 = 17, F2 = 30) is followed
 ``enc_stale_qpp_63``                11       by 31 or 63 encode jobs that fail a field check or
                                              run in table mode, then by a QPP job with F2 = 10.
@@ -1110,13 +1116,6 @@ one write at a time                                each access before it present
                                                    the same direction, so a second access is never
                                                    offered. A master mode that presents the next
                                                    access early could check it.
-CPL_CONS written while records are        4.4      The taking of a record is not seen at the ports.
-taken or written                                   ``cpl_cons_take`` sweeps the write across the
-                                                   window that bounds it, but it fails on its own
-                                                   coverage check, because a round can move by one
-                                                   cycle against the doorbell, and it is a known
-                                                   failure. Counting each round from its own
-                                                   hard-decision response could check it.
 ========================================  =======  ==================================================
 
 1.9 Trace of the interface specification
@@ -1210,8 +1209,7 @@ flight
 BASE or SIZE written while a read is in        4.4      ``fetch_ring_ctrl``
 flight
 Producer index rewritten with its value        4.4      ``soak_wide_*`` runs (effect on records only)
-CPL_CONS written while records are taken       4.4      None (section 1.8, ``cpl_cons_take`` known
-                                                        failure)
+CPL_CONS written while records are taken       4.4      ``cpl_cons_take``
 IRQ_STATUS cleared while its condition holds   4.4      ``irq_count``, ``irq_timer``, ``irq_error``,
                                                         ``irq_w1c_race``
 Two decode jobs on one HARQ buffer             4.4      Manager checker, ``harq_chain``,

@@ -4385,14 +4385,18 @@ module ptd_tb_tests
   // ===========================================================================
   localparam int unsigned TAKE_LOG2 = 2;
   localparam int unsigned TAKE_SIZE = 1 << TAKE_LOG2;
-  localparam int unsigned TAKE_MARGIN = 3;
-  localparam int unsigned TAKE_WINDOW = 200;
+  localparam int TAKE_MARGIN = 3;
+  localparam int TAKE_WINDOW = 64;
   localparam int unsigned TAKE_IDX_W = $clog2(TAKE_WINDOW);
+  localparam int unsigned TAKE_TRIES = 6;
+  localparam longint unsigned TAKE_TIMEOUT = 64'd20_000;
 
   typedef struct packed {
+    longint unsigned request;
     longint unsigned hard;
     longint unsigned record;
     longint unsigned effect;
+    longint unsigned fourth;
   } take_round_t;
 
   // First write of this round that covers a completion slot
@@ -4409,28 +4413,27 @@ module ptd_tb_tests
     return 0;
   endfunction
 
-  // First hard-decision write response of this round
-  function automatic longint unsigned hard_answer_at(input int unsigned from);
+  // First hard-decision write of this round, -1 while there is none
+  function automatic int hard_write_at(input int unsigned from);
     for (int unsigned n = from; n < write_log.size(); n++) begin
-      if (write_log[n].id == WID_HARD && write_log[n].answered != 0) return write_log[n].answered;
+      if (write_log[n].id == WID_HARD) return int'(n);
     end
-    fail("no hard-decision write response");
-    return 0;
+    return -1;
   endfunction
 
   // Two records pending, so the third job of the round takes the last free
   // slot and the fourth waits for the CPL_CONS write. With delay 0 the write
-  // follows the third record write, otherwise it is issued in that cycle.
-  // Times are counted from the doorbell of the last two jobs.
+  // follows the third record write, otherwise it is issued that many cycles
+  // after the third job's hard-decision write request.
   task automatic take_round(input int unsigned round, input longint unsigned delay,
                             output take_round_t seen, output longint unsigned lead);
     int unsigned            base = u_drv.consumed;
     int unsigned            from;
     int unsigned            responses;
-    longint unsigned        doorbell;
+    int                     hard;
+    longint unsigned        begun;
     longint unsigned        issued;
-    longint unsigned        effect;
-    longint unsigned        written;
+    longint unsigned        response;
     logic            [31:0] value;
 
     for (int i = 0; i < 2; i++) void'(post_plain(0, 32'hCA_0000 + 4 * round + i));
@@ -4442,28 +4445,37 @@ module ptd_tb_tests
     responses = cpl_responses();
     for (int i = 2; i < 4; i++) void'(post_plain(0, 32'hCA_0000 + 4 * round + i));
     u_drv.doorbell(0);
-    doorbell = u_axil.accept_cycle + WRITE_EFFECT;
     if (delay == 0) begin
-      wait_response(responses, effect);
+      wait_response(responses, response);
       idle(20);
     end else begin
-      wait_probe(doorbell + delay);
+      begun = cycle;
+      hard  = hard_write_at(from);
+      while (hard < 0) begin
+        if (cycle - begun > PROBE_TIMEOUT) fail("no hard-decision write request");
+        @(posedge clk);
+        hard = hard_write_at(from);
+      end
+      wait_probe(write_log[hard].requested + delay);
     end
     issued = cycle;
-    timed_write(R_CPL_CONS, 32'((base + 1) % TAKE_SIZE), effect);
-    lead = effect - issued;
+    timed_write(R_CPL_CONS, 32'((base + 1) % TAKE_SIZE), seen.effect);
+    lead = seen.effect - issued;
     expect_reg(R_CPL_CONS, 32'((base + 1) % TAKE_SIZE), "CPL_CONS one past the first record");
 
     // The fourth record is never given the slot before the one empty slot
-    // moves, and it still comes
-    u_drv.wait_records(base + 4, JOB_TIMEOUT);
-    written = slot_write_at(from, (base + 3) % TAKE_SIZE);
-    if (written <= effect) begin
-      fail($sformatf("round %0d: record write %0d, CPL_CONS effect %0d", round, written, effect));
+    // moves, and the freed slot is never lost
+    u_drv.wait_records(base + 4, TAKE_TIMEOUT);
+    hard = hard_write_at(from);
+    if (hard < 0 || write_log[hard].answered == 0) fail("no hard-decision write response");
+    seen.request = write_log[hard].requested;
+    seen.hard    = write_log[hard].answered;
+    seen.record  = slot_write_at(from, (base + 2) % TAKE_SIZE);
+    seen.fourth = slot_write_at(from, (base + 3) % TAKE_SIZE);
+    if (seen.fourth <= seen.effect) begin
+      fail($sformatf(
+           "round %0d: record write %0d, CPL_CONS effect %0d", round, seen.fourth, seen.effect));
     end
-    seen.hard   = hard_answer_at(from) - doorbell;
-    seen.record = slot_write_at(from, (base + 2) % TAKE_SIZE) - doorbell;
-    seen.effect = effect - doorbell;
 
     u_drv.reg_write(R_CPL_CONS, 32'(u_drv.cpl_cons));
     u_axil.read_ok(R_CPL_PROD, value);
@@ -4471,17 +4483,25 @@ module ptd_tb_tests
       fail($sformatf("CPL_PROD %0d after round %0d", value, round));
   endtask
 
-  // The take is not seen at the ports, so the write is swept one cycle per
-  // round from before the hard-decision write response of the third job to
-  // after its record write, which bound the take. Every round must repeat the
-  // timing of the first, or the sweep does not cover the window.
+  // The take is not seen at the ports, so the write is swept from before the
+  // hard-decision write response of the third job to after its record write,
+  // which bound the take. That response moves by a cycle or two against the
+  // doorbell from round to round, and by a cycle against its own request,
+  // so each round is aimed from its own hard-decision write request and
+  // counted from its own response. A round that misses its aim counts for
+  // the cycle it hit, and a cycle still missed is tried again.
   task automatic test_cpl_cons_take();
     take_round_t     calibration;
     take_round_t     seen;
     longint unsigned lead;
-    longint unsigned first;
-    longint unsigned last;
+    longint          answer;
+    longint          distance;
+    longint          span;
+    longint          landed;
+    int              last;
+    string           missed = "";
     bit              covered     [TAKE_WINDOW];
+    int unsigned     distances   [longint];
     int unsigned     round = 0;
 
     covered = '{default: 1'b0};
@@ -4490,29 +4510,53 @@ module ptd_tb_tests
     start_rings(4, 4, TAKE_LOG2);
 
     take_round(round++, 0, calibration, lead);
-    first = calibration.hard - TAKE_MARGIN;
-    last  = calibration.record + TAKE_MARGIN;
-    if (calibration.hard <= lead + TAKE_MARGIN || last - first >= TAKE_WINDOW) begin
-      fail($sformatf("take window from %0d to %0d cycles after the doorbell", first, last));
+    answer = longint'(calibration.hard - calibration.request);
+    span   = longint'(calibration.record - calibration.hard);
+    last   = int'(span) + TAKE_MARGIN;
+    if (answer <= longint'(lead) + TAKE_MARGIN || last + TAKE_MARGIN >= TAKE_WINDOW) begin
+      fail($sformatf("take window of %0d cycles from %0d cycles after the request", span, answer));
     end
+    note($sformatf("hard-decision response %0d cycles after its request", answer));
+    note($sformatf("third record write %0d cycles after that response", span));
     note($sformatf(
-         "take window %0d to %0d cycles after the doorbell, write lead %0d", first, last, lead));
+         "fourth record write %0d cycles after CPL_CONS", calibration.fourth - calibration.effect));
+    note($sformatf("CPL_CONS effect %0d cycles after the write is issued", lead));
+    distances[answer] = 1;
 
-    for (longint unsigned offset = first; offset <= last; offset++) begin
-      take_round(round++, offset - lead, seen, lead);
-      if (seen.hard != calibration.hard || seen.record != calibration.record) begin
-        note($sformatf(
-             "round %0d: hard response %0d, record write %0d", round - 1, seen.hard, seen.record));
-      end else if (seen.effect >= first && seen.effect <= last) begin
-        covered[TAKE_IDX_W'(seen.effect-first)] = 1'b1;
+    for (int offset = -TAKE_MARGIN; offset <= last; offset++) begin
+      for (int unsigned tries = 0; tries < TAKE_TRIES; tries++) begin
+        if (covered[TAKE_IDX_W'(offset+TAKE_MARGIN)]) break;
+        take_round(round++, 64'(answer + longint'(offset) - longint'(lead)), seen, lead);
+        landed = longint'(seen.effect) - longint'(seen.hard);
+        if (longint'(seen.record - seen.hard) != span) begin
+          note($sformatf(
+               "round %0d: third record %0d cycles after the response",
+               round - 1,
+               seen.record - seen.hard
+               ));
+        end else if (landed >= -TAKE_MARGIN && landed <= last) begin
+          covered[TAKE_IDX_W'(landed+TAKE_MARGIN)] = 1'b1;
+        end
+        if (landed != offset) begin
+          note($sformatf(
+               "round %0d: CPL_CONS aimed at %0d, landed at %0d", round - 1, offset, landed));
+        end
+
+        // Aim with the most frequent response distance so far
+        distance = longint'(seen.hard - seen.request);
+        if (!distances.exists(distance)) distances[distance] = 0;
+        distances[distance]++;
+        if (distances[distance] >= distances[answer]) answer = distance;
       end
     end
-    for (longint unsigned offset = first; offset <= last; offset++) begin
-      if (!covered[TAKE_IDX_W'(offset-first)]) begin
-        fail($sformatf("CPL_CONS effect %0d cycles after the doorbell not swept", offset));
-      end
+
+    for (int offset = -TAKE_MARGIN; offset <= last; offset++) begin
+      if (!covered[TAKE_IDX_W'(offset+TAKE_MARGIN)]) missed = $sformatf("%s %0d", missed, offset);
     end
-    note($sformatf("%0d rounds, CPL_CONS effect swept from %0d to %0d", round, first, last));
+    if (missed != "") begin
+      fail($sformatf("CPL_CONS effect not swept at%s cycles from the response", missed));
+    end
+    note($sformatf("%0d rounds, CPL_CONS swept from %0d to %0d", round, -TAKE_MARGIN, last));
     u_axil.no_gap  = 1'b0;
     u_drv.auto_ack = 1'b1;
     finish_jobs();

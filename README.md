@@ -220,14 +220,6 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
 
 ## Known issues
 
-* The sweep of a CPL_CONS write across the taking of the last free
-  completion slot (`cpl_cons_take`, `cpl_cons_take_min`, listed in
-  `dv/tests/known_fail.txt`) fails with `CPL_CONS effect 214 cycles after
-  the doorbell not swept` (220 on the build without options). Every round
-  passed its own checks, but one round ran one cycle later against the
-  doorbell than the first, whose AXI4-Lite handshake order is drawn at
-  random, so one cycle of the window was not covered and the rule is not
-  yet checked. This is a fault of the testbench, not of the design.
 * The four-job throughput run with HARQ combining on every job reaches 1.107
   bits per cycle against 1.11, 55 cycles short (`throughput_harq`, listed in
   `dv/tests/known_fail.txt`), the best figure after two attempts. The first
@@ -396,11 +388,11 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   set-up stage, the SISO array, the interleaver, the channel store, the
   encoder core and the rate matcher, have not been reviewed in that way.
 * Every rule of the interface specification is traced to the runs, checkers
-  or unit tests that fail on it (Test Plan section 1.9). Two rules have no
-  check (Test Plan section 1.8): the AXI4-Lite subordinate taking one read
-  and one write at a time, and a CPL_CONS write in the cycle in which a
-  record is taken, whose sweep (`cpl_cons_take`) is a known failure of its
-  own coverage check. Overlapping output buffers of two decode or two encode
+  or unit tests that fail on it (Test Plan section 1.9). One rule has no
+  check (Test Plan section 1.8), the AXI4-Lite subordinate taking one read
+  and one write at a time. A CPL_CONS write in the cycle in which a record
+  is taken is checked by a sweep over every cycle that bounds the take
+  (`cpl_cons_take`). Overlapping output buffers of two decode or two encode
   jobs are checked by model cases (`out_overlap`). The manager
   checker counts a descriptor read that starts at a 4 KiB boundary where the
   previous one ended as part of that one, so its count of reads in flight
