@@ -1233,7 +1233,7 @@ Latency table and response pacing              6        Interrupt reference, ``i
                                                         ``status_busy``
 Failed record write and its retry              6        ``cpl_write_error``, ``cpl_err_keep``,
                                                         ``cpl_err_inflight``, ``cpl_err_wrap``,
-                                                        ``soak_cpl_err_race*`` (known failures),
+                                                        ``soak_cpl_err_race*``,
                                                         ``test_cpl_error_ahead`` of ``tb_jq``
 Field checks and their order                   7        ``param_checks``, ``desc_bounds``, ``badparam``,
                                                         ``test-jq``
