@@ -54,6 +54,7 @@ module ptd_derm_expand
   // ===========================================================================
   logic s1_valid_q;
   chunk_t s1_chunk_q;
+  logic [ROW_LANES-1:0] s1_punct_q;
 
   logic s2_valid_q;
   region_e s2_region_q;
@@ -79,6 +80,7 @@ module ptd_derm_expand
   lanes_t s3_base_q;
 
   logic [E_W-1:0] remain_q;
+  logic remain_zero_q;
   lanes_t p1_q;
   lanes_t p2_q;
   logic unit_any_q;
@@ -101,11 +103,13 @@ module ptd_derm_expand
   logic [ROW_LANES-1:0][COUNT_W-1:0] inclusive;
   logic [ROW_LANES-1:0][COUNT_W-1:0] prefix;
 
-  assign punct = (s1_chunk_q.region == REGION_SYS || s1_chunk_q.region == REGION_TSYS) ? '1 :
-      ROW_LANES'(pattern >> s1_chunk_q.phase);
+  // The pattern arrives late from the set-up, so each chunk takes its window
+  // of it on entry. The pattern is fixed while the job loads.
+  assign punct = (chunk.region == REGION_SYS || chunk.region == REGION_TSYS) ? '1 :
+      ROW_LANES'(pattern >> chunk.phase);
   assign len_mask = ROW_LANES'(({1'b0, {ROW_LANES{1'b1}}}) >> (LEN_W'(ROW_LANES) - s1_chunk_q.len));
   assign skip_mask = ROW_LANES'({ROW_LANES{1'b1}} << s1_chunk_q.skip);
-  assign sent = punct & len_mask & skip_mask;
+  assign sent = s1_punct_q & len_mask & skip_mask;
 
   // Kogge-Stone prefix sum
   always_comb begin
@@ -160,7 +164,7 @@ module ptd_derm_expand
   assign s2_free      = !s2_valid_q || s2_fire;
   assign in_consume   = s2_fire ? take : '0;
   assign harq_consume = (s2_fire && use_harq) ? s2_len_q : '0;
-  assign r_done       = (remain_q == '0);
+  assign r_done       = remain_zero_q;
 
   // ===========================================================================
   // Combine and row assembly
@@ -233,17 +237,22 @@ module ptd_derm_expand
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      unit_any_q <= 1'b0;
-      remain_q   <= '0;
+      s1_valid_q    <= 1'b0;
+      s2_valid_q    <= 1'b0;
+      s3_valid_q    <= 1'b0;
+      unit_any_q    <= 1'b0;
+      remain_q      <= '0;
+      remain_zero_q <= 1'b1;
     end else begin
+      // r_done leaves for the walk from a flop. A step that takes the whole
+      // rest empties the count, so the flag follows from the total alone.
       if (start) begin
-        remain_q   <= e;
-        unit_any_q <= 1'b0;
+        remain_q      <= e;
+        remain_zero_q <= (e == '0);
+        unit_any_q    <= 1'b0;
       end else if (s2_fire) begin
-        remain_q <= remain_q - E_W'(take);
+        remain_q      <= remain_q - E_W'(take);
+        remain_zero_q <= ({{(E_W - COUNT_W) {1'b0}}, s2_total_q} >= remain_q);
       end
 
       if (s1_free) begin
@@ -265,6 +274,7 @@ module ptd_derm_expand
   always_ff @(posedge clk) begin
     if (s1_free && chunk_valid) begin
       s1_chunk_q <= chunk;
+      s1_punct_q <= punct;
     end
     if (s1_fire) begin
       s2_region_q     <= s1_chunk_q.region;

@@ -4,6 +4,7 @@
 
 module ptd_derm_chk
   import ptd_pkg::*;
+  import ptd_derm_pkg::*;
 #(
     parameter bit          HARQ_EN      = 1'b1,
     parameter int unsigned ROWS_DEPTH   = 4,
@@ -75,7 +76,16 @@ module ptd_derm_chk
     input logic [    BEAT_OFS_W:0] in_consume,
     input logic [  IN_COUNT_W-1:0] in_avail,
     input logic [    BEAT_OFS_W:0] harq_consume,
-    input logic [HARQ_COUNT_W-1:0] harq_avail
+    input logic [HARQ_COUNT_W-1:0] harq_avail,
+
+    // expansion entry and remaining count
+    input logic                    expand_s1_valid,
+    input region_e                 expand_region,
+    input logic    [  PHASE_W-1:0] expand_phase,
+    input logic    [ROW_LANES-1:0] expand_punct,
+    input logic    [PATTERN_W-1:0] pattern,
+    input logic    [      E_W-1:0] expand_remain,
+    input logic                    r_done
 );
 
   default clocking cb @(posedge clk);
@@ -254,6 +264,19 @@ module ptd_derm_chk
       !(rows_write_pending && rows_write_bank == rows_rbank && rows_write_row == rows_rrow))
   else $error("derm: row read before its pending write");
 
+  // ===========================================================================
+  // Expansion flags taken ahead
+  // ===========================================================================
+  a_punct_pattern :
+  assert property (expand_s1_valid |-> expand_punct ==
+      ((expand_region == REGION_SYS || expand_region == REGION_TSYS) ? '1 :
+      ROW_LANES'(pattern >> expand_phase)))
+  else $error("derm: punctured lanes of a chunk differ from the job's pattern");
+
+  a_r_done_count :
+  assert property (r_done == (expand_remain == '0))
+  else $error("derm: r_done out of step with the remaining count");
+
   if (HARQ_EN) begin : g_wb_chk
     a_pack_overflow :
     assert property (g_wb.u_wb.e2_valid_q |-> g_wb.u_wb.pack_ready)
@@ -321,5 +344,12 @@ bind ptd_derm ptd_derm_chk #(
     .in_consume        (in_consume),
     .in_avail          (in_avail),
     .harq_consume      (harq_consume),
-    .harq_avail        (harq_avail)
+    .harq_avail        (harq_avail),
+    .expand_s1_valid   (u_expand.s1_valid_q),
+    .expand_region     (u_expand.s1_chunk_q.region),
+    .expand_phase      (u_expand.s1_chunk_q.phase),
+    .expand_punct      (u_expand.s1_punct_q),
+    .pattern           (pattern),
+    .expand_remain     (u_expand.remain_q),
+    .r_done            (r_done)
 );
