@@ -350,6 +350,10 @@ before writing it, because the macros have no write mask. Repetition passes
 read, add and write whole rows. With HARQ store or combine the combined
 buffer is read back from the store and written to memory after every read of
 the job has succeeded, and the stage ends only after the last write response.
+The write-back drives the HARQ write client from an output register backed
+by a skid register. The write data port therefore comes from flops, a beat
+can still leave in every cycle in which the client is ready, and the
+write-back takes one cycle longer.
 
 A combining job reads its input LLRs and its old HARQ buffer together, and
 the two streams share the R channel. The HARQ buffer is read in two transfers

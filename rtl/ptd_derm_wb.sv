@@ -191,15 +191,23 @@ module ptd_derm_wb
   end
 
   // ===========================================================================
-  // Packer and DMA write
+  // Packer
   // ===========================================================================
   beat_t pack_window;
   logic pack_ready;
   logic [BEAT_OFS_W:0] beat_len;
-  logic data_fire;
+  logic beat_last;
+  logic load;
+  logic skid_valid_q;
 
   assign beat_len = (remaining_q > NCB_W'(BEAT_BYTES)) ? (BEAT_OFS_W + 1)'(BEAT_BYTES) :
       (BEAT_OFS_W + 1)'(remaining_q);
+  assign beat_last = (remaining_q <= NCB_W'(BEAT_BYTES));
+
+  // A beat leaves the packer whenever the skid register is empty, which keeps
+  // data_ready off the packer pointers and the window.
+  assign load = (state_q == WB_RUN) && (remaining_q != '0) && !skid_valid_q &&
+      (pack_avail >= COUNT_W'(beat_len));
 
   ptd_derm_bytes #(
       .SLOTS(SLOTS)
@@ -213,20 +221,71 @@ module ptd_derm_wb
       .in_bytes(emit_len),
       .window  (pack_window),
       .avail   (pack_avail),
-      .consume (data_fire ? beat_len : '0)
+      .consume (load ? beat_len : '0)
   );
 
+  // ===========================================================================
+  // Output and skid registers
+  // ===========================================================================
+  // The port is driven from the output register. A beat loaded while the
+  // client holds the output back waits in the skid register, and the output
+  // takes it first once the client is ready.
+  logic  out_valid_q;
+  logic  out_last_q;
+  beat_t out_data_q;
+  logic  skid_last_q;
+  beat_t skid_data_q;
+  logic  out_free;
+  logic  out_load;
+  logic  skid_load;
+
+  assign out_free  = !out_valid_q || harq_wr.data_ready;
+  assign out_load  = out_free && (skid_valid_q || load);
+  assign skid_load = !out_free && load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_last_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
+      skid_last_q  <= 1'b0;
+    end else begin
+      if (out_free) begin
+        out_valid_q  <= skid_valid_q || load;
+        skid_valid_q <= 1'b0;
+      end else if (load) begin
+        skid_valid_q <= 1'b1;
+      end
+      if (out_load) begin
+        out_last_q <= skid_valid_q ? skid_last_q : beat_last;
+      end
+      if (skid_load) begin
+        skid_last_q <= beat_last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_data_q <= skid_valid_q ? skid_data_q : pack_window;
+    end
+    if (skid_load) begin
+      skid_data_q <= pack_window;
+    end
+  end
+
+  // ===========================================================================
+  // DMA write client
+  // ===========================================================================
   // The client ports are driven from the byte count loaded at start rather
   // than from ncb, to keep the Ncb sum of the job off the DMA boundary.
-  assign harq_wr.req_valid = (state_q == WB_REQ);
-  assign harq_wr.req_addr = harq_addr;
-  assign harq_wr.req_len = dma_len_t'(remaining_q);
-  assign harq_wr.data_valid = (state_q == WB_RUN) && (remaining_q != '0) &&
-      (pack_avail >= COUNT_W'(beat_len));
-  assign harq_wr.data = pack_window;
-  assign harq_wr.data_last = (remaining_q <= NCB_W'(BEAT_BYTES));
-  assign harq_wr.rsp_ready = (state_q == WB_RUN);
-  assign data_fire = harq_wr.data_valid && harq_wr.data_ready;
+  assign harq_wr.req_valid  = (state_q == WB_REQ);
+  assign harq_wr.req_addr   = harq_addr;
+  assign harq_wr.req_len    = dma_len_t'(remaining_q);
+  assign harq_wr.data_valid = out_valid_q;
+  assign harq_wr.data       = out_data_q;
+  assign harq_wr.data_last  = out_last_q;
+  assign harq_wr.rsp_ready  = (state_q == WB_RUN);
 
   // ===========================================================================
   // Transfer state
@@ -255,7 +314,7 @@ module ptd_derm_wb
           end
         end
         default: begin
-          if (data_fire) begin
+          if (load) begin
             remaining_q <= remaining_q - NCB_W'(beat_len);
           end
           if (harq_wr.rsp_valid) begin
@@ -271,7 +330,7 @@ module ptd_derm_wb
     end
   end
 
-  assign done = (state_q == WB_RUN) && (remaining_q == '0) && rsp_seen_q;
+  assign done = (state_q == WB_RUN) && (remaining_q == '0) && !out_valid_q && rsp_seen_q;
   assign err  = err_q;
   assign resp = resp_q;
 

@@ -258,6 +258,10 @@ module ptd_derm_chk
     a_pack_overflow :
     assert property (g_wb.u_wb.e2_valid_q |-> g_wb.u_wb.pack_ready)
     else $error("derm: write-back packer overflow");
+
+    a_skid_behind_output :
+    assert property (g_wb.u_wb.skid_valid_q |-> g_wb.u_wb.out_valid_q)
+    else $error("derm: write-back skid register holds a beat ahead of the output");
   end
 
 endmodule
