@@ -271,6 +271,28 @@ Runs                                Section  Rule and check
                                              burst on the port and keep their values after
                                              VALID is cleared, after the records are written
                                              again and after the completion ring is moved.
+``axil_early_reset``,               2.3      The AXI4-Lite master presents the next access of
+``axil_early_strobes``,                      each direction as soon as the address of the one
+``axil_early_irq``,                          before it is accepted (``+axil_early``), and holds
+``axil_early_stream`` and their              BREADY and RREADY low for 0 to 24 cycles before
+``_min`` twins                               it takes each response. A register access with no
+                                             other queued behind it is followed by a probe of
+                                             a random unmapped offset from 0x100 up. The
+                                             subordinate must not accept the address or data
+                                             of a second access in a direction before the
+                                             response handshake of the first, and it can in
+                                             the cycle of that handshake. Every response must
+                                             carry the code of its offset, with zero data on
+                                             an unmapped read, and no access may still wait
+                                             for its response at the end of the run. A run
+                                             also fails when no write, or no read, was
+                                             presented while the response before it was held
+                                             by a low ready. The runs repeat ``reg_reset``,
+                                             ``reg_strobes``, ``irq_coal_edges`` under the
+                                             interrupt reference and ``stream_mix``. The
+                                             acceptance check is made in every run by
+                                             ``ptd_axil_master``, but only these runs offer a
+                                             second access.
 ``cpl_phase_restart`` and           3.3      A completion ring of two runs through seven passes
 ``cpl_phase_restart_min``                    with the phase checked in memory. Writes of the
                                              same CPL_SIZE and CPL_BASE_LO and a new
@@ -1097,19 +1119,13 @@ stop of the completion client was added.
 1.8 Rules without a check
 -------------------------
 
-The rules of the interface specification below have no check in the
+The rule of the interface specification below has no check in the
 testbenches, the model or the bound checkers that would fail if the design
-broke them. They are listed with the reason and the run that could check
-them.
+broke it. It is listed with the reason and the run that could check it.
 
 ========================================  =======  ==================================================
 Rule                                      Section  Reason and possible check
 ========================================  =======  ==================================================
-The subordinate accepts one read and      2.3      The AXI4-Lite master waits for the response of
-one write at a time                                each access before it presents the next one in
-                                                   the same direction, so a second access is never
-                                                   offered. A master mode that presents the next
-                                                   access early could check it.
 CPL_CONS written while records are        4.4      The taking of a record is not seen at the ports.
 taken or written                                   ``cpl_cons_take`` sweeps the write across the
                                                    window that bounds it, but it fails on its own
@@ -1149,7 +1165,7 @@ Writes to read-only registers ignored, OKAY    2.3      ``reg_readonly``, ``test
 Reads have no side effects                     2.3      ``cpl_write_error`` (CPL_ERR read twice with VALID
                                                         set), ``irq_count`` (IRQ_STATUS read after its
                                                         condition ended, ``irq`` held high)
-One read and one write at a time               2.3      None (section 1.8)
+One read and one write at a time               2.3      ``axil_early_*`` runs (section 1.2)
 Burst form, 8 read and 8 write bursts          2.4      Memory model, every run
 outstanding, cache and prot
 Bytes outside a buffer never written, split    2.4      Manager checker, every run

@@ -4055,13 +4055,25 @@ module ptd_tb_tests
   localparam int unsigned PROD_LATENCY = 4;
   localparam int unsigned PROBE_TIMEOUT = 1_000_000;
 
-  // Register write that returns the cycle in which it takes effect
+  // Register write that returns the cycle in which it takes effect. The
+  // early mode of the AXI4-Lite master logs probe writes of unmapped offsets
+  // around it, so the write is found by its offset.
   task automatic timed_write(input logic [11:0] offset, input logic [31:0] value,
                              output longint unsigned effect);
     int unsigned logged = reg_write_log.size();
+    int unsigned hits = 0;
+    int unsigned found = 0;
     u_drv.reg_write(offset, value);
-    if (reg_write_log.size() != logged + 1) fail("register write missing from the port log");
-    effect = reg_write_log[logged].accepted + WRITE_EFFECT;
+    for (int unsigned i = logged; i < reg_write_log.size(); i++) begin
+      if (reg_write_log[i].offset == offset) begin
+        found = i;
+        hits++;
+      end
+    end
+    if (hits != 1) begin
+      fail($sformatf("register write %03h found %0d times in the port log", offset, hits));
+    end
+    effect = reg_write_log[found].accepted + WRITE_EFFECT;
   endtask
 
   task automatic wait_probe(input longint unsigned when);

@@ -301,6 +301,7 @@ module ptd_tb_top
     else u_tests.run(directed);
     if ($test$plusargs("check_job_xfers")) u_tests.check_job_transfers();
 
+    u_axil.finish();
     u_axi_chk.finish_check();
     if (u_mem.unused_faults() != "") fail(u_mem.unused_faults());
     u_irq_check.finish();

@@ -396,9 +396,8 @@ ptd_enc_output_flat          31991     33003     33003         0     326.8      
   set-up stage, the SISO array, the interleaver, the channel store, the
   encoder core and the rate matcher, have not been reviewed in that way.
 * Every rule of the interface specification is traced to the runs, checkers
-  or unit tests that fail on it (Test Plan section 1.9). Two rules have no
-  check (Test Plan section 1.8): the AXI4-Lite subordinate taking one read
-  and one write at a time, and a CPL_CONS write in the cycle in which a
+  or unit tests that fail on it (Test Plan section 1.9). One rule has no
+  check (Test Plan section 1.8): a CPL_CONS write in the cycle in which a
   record is taken, whose sweep (`cpl_cons_take`) is a known failure of its
   own coverage check. Overlapping output buffers of two decode or two encode
   jobs are checked by model cases (`out_overlap`). The manager
