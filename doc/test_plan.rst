@@ -272,27 +272,29 @@ Runs                                Section  Rule and check
                                              VALID is cleared, after the records are written
                                              again and after the completion ring is moved.
 ``axil_early_reset``,               2.3      The AXI4-Lite master presents the next access of
-``axil_early_strobes``,                      each direction as soon as the address of the one
-``axil_early_irq``,                          before it is accepted (``+axil_early``), and holds
-``axil_early_stream`` and their              BREADY and RREADY low for 0 to 24 cycles before
-``_min`` twins                               it takes each response. A register access with no
-                                             other queued behind it is followed by a probe of
-                                             a random unmapped offset from 0x100 up. The
-                                             subordinate must not accept the address or data
-                                             of a second access in a direction before the
-                                             response handshake of the first, and it can in
-                                             the cycle of that handshake. Every response must
-                                             carry the code of its offset, with zero data on
-                                             an unmapped read, and no access may still wait
-                                             for its response at the end of the run. A run
-                                             also fails when no write, or no read, was
-                                             presented while the response before it was held
-                                             by a low ready. The runs repeat ``reg_reset``,
-                                             ``reg_strobes``, ``irq_coal_edges`` under the
-                                             interrupt reference and ``stream_mix``. The
-                                             acceptance check is made in every run by
-                                             ``ptd_axil_master``, but only these runs offer a
-                                             second access.
+``axil_early_strobes``,                      each direction in the cycle after the one before
+``axil_early_irq``,                          it is accepted, while that response is still due
+``axil_early_stream`` and their              (``+axil_early``). BREADY and RREADY are held low
+``_min`` twins                               for 0 to 24 cycles, drawn at random, from the
+                                             acceptance of each access or from the response
+                                             before it. A register access with no other queued
+                                             behind it is followed by a probe of a random
+                                             unmapped offset from 0x100 up. The subordinate
+                                             must not accept the address or data of a second
+                                             access in a direction before the response
+                                             handshake of the first, and it can in the cycle
+                                             of that handshake. Every response must carry the
+                                             code of its offset, with zero data on an unmapped
+                                             read, and no access may still wait for its
+                                             response at the end of the run. A run also fails
+                                             when no write address, no write data or no read
+                                             address was offered while the response before it
+                                             was held by a low ready. The runs repeat
+                                             ``reg_reset``, ``reg_strobes``,
+                                             ``irq_coal_edges`` under the interrupt reference
+                                             and ``stream_mix`` traffic. The acceptance check
+                                             is made in every run by ``ptd_axil_master``, but
+                                             only these runs offer a second access.
 ``cpl_phase_restart`` and           3.3      A completion ring of two runs through seven passes
 ``cpl_phase_restart_min``                    with the phase checked in memory. Writes of the
                                              same CPL_SIZE and CPL_BASE_LO and a new

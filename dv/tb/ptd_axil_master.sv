@@ -343,12 +343,10 @@ module ptd_axil_master
     reads_done++;
   endfunction
 
-  // Each direction is driven by one process that waits only for the clock
-  // and reads every handshake from the port signals. With the servers above,
-  // an address presented in the cycle of the previous handshake was taken as
-  // accepted although its valid never reached the port. Verilator can resume
-  // a wait for the clock within the time step of the edge, and the valid
-  // raised by one process was lost to the clear of another in the same step.
+  // One process per direction waits only for the clock and reads every
+  // handshake from the port. The forked servers above lost a valid raised in
+  // the cycle of the previous handshake, because Verilator let the clear of
+  // one process land after the set of another in the same time step.
   task automatic run_early_writes();
     request_t          request;
     pending_t          entry;
@@ -586,11 +584,16 @@ module ptd_axil_master
   // Accesses presented while the response before them was due or stalled
   bit                 aw_early;
   bit                 aw_stalled;
+  bit                 w_early;
+  bit                 w_stalled;
   bit                 ar_early;
   bit                 ar_stalled;
   int unsigned        writes_seen;
   int unsigned        writes_early;
   int unsigned        writes_stalled;
+  int unsigned        data_seen;
+  int unsigned        data_early;
+  int unsigned        data_stalled;
   int unsigned        reads_seen;
   int unsigned        reads_early;
   int unsigned        reads_stalled;
@@ -606,11 +609,16 @@ module ptd_axil_master
     r_hold         = 1'b0;
     aw_early       = 1'b0;
     aw_stalled     = 1'b0;
+    w_early        = 1'b0;
+    w_stalled      = 1'b0;
     ar_early       = 1'b0;
     ar_stalled     = 1'b0;
     writes_seen    = 0;
     writes_early   = 0;
     writes_stalled = 0;
+    data_seen      = 0;
+    data_early     = 0;
+    data_stalled   = 0;
     reads_seen     = 0;
     reads_early    = 0;
     reads_stalled  = 0;
@@ -626,6 +634,8 @@ module ptd_axil_master
         r_hold     = 1'b0;
         aw_early   = 1'b0;
         aw_stalled = 1'b0;
+        w_early    = 1'b0;
+        w_stalled  = 1'b0;
         ar_early   = 1'b0;
         ar_stalled = 1'b0;
         continue;
@@ -657,6 +667,10 @@ module ptd_axil_master
         aw_early   = 1'b1;
         aw_stalled = aw_stalled || (bvalid && !bready);
       end
+      if (wvalid && w_count > b_count) begin
+        w_early   = 1'b1;
+        w_stalled = w_stalled || (bvalid && !bready);
+      end
       if (arvalid && ar_count > r_count) begin
         ar_early   = 1'b1;
         ar_stalled = ar_stalled || (rvalid && !rready);
@@ -667,6 +681,13 @@ module ptd_axil_master
         if (aw_stalled) writes_stalled++;
         aw_early   = 1'b0;
         aw_stalled = 1'b0;
+      end
+      if (wvalid && wready) begin
+        data_seen++;
+        if (w_early) data_early++;
+        if (w_stalled) data_stalled++;
+        w_early   = 1'b0;
+        w_stalled = 1'b0;
       end
       if (arvalid && arready) begin
         reads_seen++;
@@ -691,9 +712,9 @@ module ptd_axil_master
   // ===========================================================================
   // End of the run
   // ===========================================================================
-  // Accesses still waiting when the run ends fail it, so a response lost
-  // after the last register access is caught. A run of the early mode in
-  // which no access met a stalled response in its direction fails as well.
+  // A run of the early mode fails when an access still waits for its
+  // response, or when no write address, write data or read address was
+  // offered while the response before it was held by a low ready.
   function automatic bit early_idle();
     if (write_busy || write_queue.size() != 0 || write_pending.size() != 0) return 1'b0;
     return !read_busy && read_queue.size() == 0 && read_pending.size() == 0;
@@ -717,18 +738,21 @@ module ptd_axil_master
            ));
     end
     note($sformatf(
-         "AXI-Lite early mode: %0d of %0d writes and %0d of %0d reads %s, %0d and %0d %s",
-         writes_early,
+         "AXI-Lite early mode: AW %0d/%0d/%0d, W %0d/%0d/%0d, AR %0d/%0d/%0d %s",
          writes_seen,
-         reads_early,
-         reads_seen,
-         "presented while a response was due",
+         writes_early,
          writes_stalled,
+         data_seen,
+         data_early,
+         data_stalled,
+         reads_seen,
+         reads_early,
          reads_stalled,
-         "while it was stalled"
+         "(accepted/offered while a response was due/while it was held)"
          ));
-    if (writes_seen != 0 && writes_stalled == 0) fail("AXI-Lite early mode stalled no write");
-    if (reads_seen != 0 && reads_stalled == 0) fail("AXI-Lite early mode stalled no read");
+    if (writes_stalled == 0) fail("AXI-Lite early mode offered no write address behind a held B");
+    if (data_stalled == 0) fail("AXI-Lite early mode offered no write data behind a held B");
+    if (reads_stalled == 0) fail("AXI-Lite early mode offered no read address behind a held R");
   endtask
 
 endmodule
