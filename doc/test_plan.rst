@@ -271,7 +271,7 @@ Runs                                Section  Rule and check
                                              burst on the port and keep their values after
                                              VALID is cleared, after the records are written
                                              again and after the completion ring is moved.
-``axil_early_reset``,               2.3      The AXI4-Lite master presents the next access of
+``axil_early_unmapped``,            2.3      The AXI4-Lite master presents the next access of
 ``axil_early_strobes``,                      each direction in the cycle after the one before
 ``axil_early_irq``,                          it is accepted, while that response is still due
 ``axil_early_stream`` and their              (``+axil_early``). BREADY and RREADY are held low
@@ -290,11 +290,15 @@ Runs                                Section  Rule and check
                                              when no write address, no write data or no read
                                              address was offered while the response before it
                                              was held by a low ready. The runs repeat
-                                             ``reg_reset``, ``reg_strobes``,
+                                             ``reg_unmapped``, ``reg_strobes``,
                                              ``irq_coal_edges`` under the interrupt reference
                                              and ``stream_mix`` traffic. The acceptance check
                                              is made in every run by ``ptd_axil_master``, but
-                                             only these runs offer a second access.
+                                             only these runs offer a second access. The reset
+                                             runs present a read and a write in the same
+                                             cycle, which the early mode cannot do, so a reset
+                                             with accesses of the early mode in flight is not
+                                             run.
 ``cpl_phase_restart`` and           3.3      A completion ring of two runs through seven passes
 ``cpl_phase_restart_min``                    with the phase checked in memory. Writes of the
                                              same CPL_SIZE and CPL_BASE_LO and a new
