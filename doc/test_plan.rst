@@ -271,6 +271,34 @@ Runs                                Section  Rule and check
                                              burst on the port and keep their values after
                                              VALID is cleared, after the records are written
                                              again and after the completion ring is moved.
+``axil_early_unmapped``,            2.3      The AXI4-Lite master presents the next access of
+``axil_early_strobes``,                      each direction in the cycle after the one before
+``axil_early_irq``,                          it is accepted, while that response is still due
+``axil_early_stream`` and their              (``+axil_early``). BREADY and RREADY are held low
+``_min`` twins                               for 0 to 24 cycles, drawn at random, from the
+                                             acceptance of each access or from the response
+                                             before it. A register access with no other queued
+                                             behind it is followed by a probe of a random
+                                             unmapped offset from 0x100 up. The subordinate
+                                             must not accept the address or data of a second
+                                             access in a direction before the response
+                                             handshake of the first, and it can in the cycle
+                                             of that handshake. Every response must carry the
+                                             code of its offset, with zero data on an unmapped
+                                             read, and no access may still wait for its
+                                             response at the end of the run. A run also fails
+                                             when no write address, no write data or no read
+                                             address was offered while the response before it
+                                             was held by a low ready. The runs repeat
+                                             ``reg_unmapped``, ``reg_strobes``,
+                                             ``irq_coal_edges`` under the interrupt reference
+                                             and ``stream_mix`` traffic. The acceptance check
+                                             is made in every run by ``ptd_axil_master``, but
+                                             only these runs offer a second access. The reset
+                                             runs present a read and a write in the same
+                                             cycle, which the early mode cannot do, so a reset
+                                             with accesses of the early mode in flight is not
+                                             run.
 ``cpl_phase_restart`` and           3.3      A completion ring of two runs through seven passes
 ``cpl_phase_restart_min``                    with the phase checked in memory. Writes of the
                                              same CPL_SIZE and CPL_BASE_LO and a new
@@ -1103,20 +1131,11 @@ stop of the completion client was added.
 1.8 Rules without a check
 -------------------------
 
-The rules of the interface specification below have no check in the
-testbenches, the model or the bound checkers that would fail if the design
-broke them. They are listed with the reason and the run that could check
-them.
-
-========================================  =======  ==================================================
-Rule                                      Section  Reason and possible check
-========================================  =======  ==================================================
-The subordinate accepts one read and      2.3      The AXI4-Lite master waits for the response of
-one write at a time                                each access before it presents the next one in
-                                                   the same direction, so a second access is never
-                                                   offered. A master mode that presents the next
-                                                   access early could check it.
-========================================  =======  ==================================================
+Every rule of the interface specification has a check in the testbenches,
+the model or the bound checkers that fails if the design breaks it. The two
+rules listed here before, the AXI4-Lite subordinate taking one read and one
+write at a time and a CPL_CONS write while records are taken, are now
+checked by the ``axil_early_*`` runs and by ``cpl_cons_take`` (section 1.9).
 
 1.9 Trace of the interface specification
 ----------------------------------------
@@ -1127,7 +1146,6 @@ are named as in ``dv/tests/top_tests.txt``, and a run name stands for its
 ``_min`` twin where one exists. Every top-level run also carries the port
 checks of section 1.1, the reset checks of section 1.4 and, for model cases,
 the bit-exact comparison of every record and checked buffer with the model.
-Rules without a check are those of section 1.8.
 
 =============================================  =======  ====================================================
 Rule                                           Section  Check
@@ -1148,7 +1166,7 @@ Writes to read-only registers ignored, OKAY    2.3      ``reg_readonly``, ``test
 Reads have no side effects                     2.3      ``cpl_write_error`` (CPL_ERR read twice with VALID
                                                         set), ``irq_count`` (IRQ_STATUS read after its
                                                         condition ended, ``irq`` held high)
-One read and one write at a time               2.3      None (section 1.8)
+One read and one write at a time               2.3      ``axil_early_*`` runs (section 1.2), ``ptd_axil_chk``
 Burst form, 8 read and 8 write bursts          2.4      Memory model, every run
 outstanding, cache and prot
 Bytes outside a buffer never written, split    2.4      Manager checker, every run

@@ -396,11 +396,11 @@ ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, la
   set-up stage, the SISO array, the interleaver, the channel store, the
   encoder core and the rate matcher, have not been reviewed in that way.
 * Every rule of the interface specification is traced to the runs, checkers
-  or unit tests that fail on it (Test Plan section 1.9). One rule has no
-  check (Test Plan section 1.8), the AXI4-Lite subordinate taking one read
-  and one write at a time. A CPL_CONS write in the cycle in which a record
-  is taken is checked by a sweep over every cycle that bounds the take
-  (`cpl_cons_take`). Overlapping output buffers of two decode or two encode
+  or unit tests that fail on it (Test Plan section 1.9). A CPL_CONS write in
+  the cycle in which a record is taken is checked by a sweep over every
+  cycle that bounds the take (`cpl_cons_take`), and the AXI4-Lite
+  subordinate taking one read and one write at a time by the early-access
+  runs (`axil_early_*`). Overlapping output buffers of two decode or two encode
   jobs are checked by model cases (`out_overlap`). The manager
   checker counts a descriptor read that starts at a 4 KiB boundary where the
   previous one ended as part of that one, so its count of reads in flight
