@@ -136,6 +136,15 @@ module ptd_axi_mgr_chk
   bit                                 wr_hold         [IDS];
   int unsigned                        wr_hold_serial  [IDS];
 
+  // Bursts of failed transfers over the run: transfers that failed with
+  // bursts left, bursts accepted after the error that were requested by its
+  // cycle, bursts requested later, and held write transfers
+  int unsigned                        cut_short       [  2];
+  int unsigned                        waiting_bursts  [  2];
+  int unsigned                        later_bursts    [  2];
+  int unsigned                        later_peak;
+  int unsigned                        holds_released;
+
   // Cycle in which the current request valid was first seen
   longint unsigned                    ar_since;
   longint unsigned                    aw_since;
@@ -598,12 +607,19 @@ module ptd_axi_mgr_chk
     if (open[dir][id] && xfer_failed[dir][id]) begin
       if (addr != next_addr[dir][id]) begin
         open[dir][id] = 1'b0;
-      end else if (since > failed_at[dir][id] && late_bursts[dir][id]++ >= 1) begin
-        fail($sformatf(
-             "%s: burst of a transfer requested %0d cycles after its error response",
-             name,
-             since - failed_at[dir][id]
-             ));
+      end else if (since > failed_at[dir][id]) begin
+        late_bursts[dir][id]++;
+        later_bursts[dir]++;
+        if (late_bursts[dir][id] > later_peak) later_peak = late_bursts[dir][id];
+        if (late_bursts[dir][id] > 1) begin
+          fail($sformatf(
+               "%s: burst of a transfer requested %0d cycles after its error response",
+               name,
+               since - failed_at[dir][id]
+               ));
+        end
+      end else begin
+        waiting_bursts[dir]++;
       end
     end
     if (open[dir][id] && may_close[dir][id] && addr != next_addr[dir][id]) open[dir][id] = 1'b0;
@@ -633,6 +649,7 @@ module ptd_axi_mgr_chk
           fail($sformatf("%s: new transfer while bursts of the failed one await responses", name));
         end
         wr_hold[id] = 1'b0;
+        holds_released++;
       end
       serial[dir][id]++;
       open[dir][id] = 1'b1;
@@ -712,6 +729,7 @@ module ptd_axi_mgr_chk
       xfer_failed[dir][id] = 1'b1;
       failed_at[dir][id]   = cycle;
       late_bursts[dir][id] = 0;
+      if (open[dir][id]) cut_short[dir]++;
       if (dir == WR && open[dir][id]) begin
         wr_hold[id]        = 1'b1;
         wr_hold_serial[id] = serial[dir][id];
@@ -977,6 +995,11 @@ module ptd_axi_mgr_chk
     descriptors     = 0;
     dec_numbers     = 0;
     desc_reads_peak = 0;
+    cut_short       = '{0, 0};
+    waiting_bursts  = '{0, 0};
+    later_bursts    = '{0, 0};
+    later_peak      = 0;
+    holds_released  = 0;
     for (int i = 0; i < IDS; i++) pairs_seen[i] = 0;
     trace = $test$plusargs("axi_trace");
     clear_all();
@@ -1099,6 +1122,20 @@ module ptd_axi_mgr_chk
          desc_reads_peak,
          pairs_seen[RID_HARQ],
          pairs_seen[RID_ENC]
+         ));
+    note($sformatf(
+         "transfers cut short by an error: %0d read, %0d write, %0d held write transfers released",
+         cut_short[RD],
+         cut_short[WR],
+         holds_released
+         ));
+    note($sformatf(
+         "later bursts after error: %0d read, %0d write, at most %0d per transfer, %0d read and %0d write bursts already requested",
+         later_bursts[RD],
+         later_bursts[WR],
+         later_peak,
+         waiting_bursts[RD],
+         waiting_bursts[WR]
          ));
   endtask
 
