@@ -107,6 +107,15 @@ module ptd_axi_mem_bfm
   bit                                          aw_wait_w;
   int unsigned                                 aw_wait_max;
 
+  // Address ready held low for a number of cycles after the handshake of
+  // the n-th burst of one ID, counted over the run
+  int                                          ar_pause_id;
+  int unsigned                                 ar_pause_after;
+  int unsigned                                 ar_pause_cycles;
+  int                                          aw_pause_id;
+  int unsigned                                 aw_pause_after;
+  int unsigned                                 aw_pause_cycles;
+
   int unsigned                                 err_rd_nth;
   int unsigned                                 err_wr_nth;
   int                                          err_rd_id;
@@ -318,6 +327,12 @@ module ptd_axi_mem_bfm
     stall_max        = 64;
     aw_wait_w        = $test$plusargs("axi_aw_wait_w");
     aw_wait_max      = 20_000;
+    ar_pause_id      = -1;
+    ar_pause_after   = 0;
+    ar_pause_cycles  = 0;
+    aw_pause_id      = -1;
+    aw_pause_after   = 0;
+    aw_pause_cycles  = 0;
     rd_overtakes     = 0;
     wr_overtakes     = 0;
     stalls           = 0;
@@ -488,6 +503,9 @@ module ptd_axi_mem_bfm
         order_counter++;
         rd_queue[arid].push_back(burst);
         rd_bursts[arid]++;
+        if (int'(arid) == ar_pause_id && rd_bursts[arid] == ar_pause_after) begin
+          ar_stall = ar_pause_cycles;
+        end
         rd_outstanding++;
         if (rd_outstanding > rd_peak) rd_peak = rd_outstanding;
         if (log_ar) ar_log.push_back('{arid, 64'(araddr), arlen, cycle});
@@ -644,6 +662,9 @@ module ptd_axi_mem_bfm
         aw_queue.push_back(burst);
         aw_accepted++;
         wr_bursts[awid]++;
+        if (int'(awid) == aw_pause_id && wr_bursts[awid] == aw_pause_after) begin
+          aw_stall = aw_pause_cycles;
+        end
         wr_outstanding++;
         if (wr_outstanding > wr_peak) wr_peak = wr_outstanding;
       end

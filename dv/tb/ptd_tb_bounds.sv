@@ -515,6 +515,292 @@ module ptd_tb_bounds
   endtask
 
   // ===========================================================================
+  // Bursts after an error response
+  // ===========================================================================
+  // Each round runs one job alone whose long transfer fails on its first
+  // 32-beat burst, under a fixed memory latency and a pause of the address
+  // ready after that burst. The pause keeps the next burst waiting on the
+  // channel when the error returns, so the one behind it is still in the
+  // manager.
+  localparam int unsigned LATE_RD = 0;
+  localparam int unsigned LATE_WR = 1;
+  localparam int unsigned LATE_LONG_K = 6144;
+  localparam int unsigned LATE_LONG_E = 30720;
+
+  typedef enum int unsigned {
+    LATE_INPUT,
+    LATE_HARQ_RD,
+    LATE_TABLE,
+    LATE_HARQ_WB,
+    LATE_SOFT,
+    LATE_HARD,
+    LATE_ENC_OUT
+  } late_xfer_t;
+
+  int unsigned late_seen;
+  int unsigned late_hit;
+
+  function automatic string late_name(input late_xfer_t xfer);
+    case (xfer)
+      LATE_INPUT:   return "input read";
+      LATE_HARQ_RD: return "HARQ read";
+      LATE_TABLE:   return "table read";
+      LATE_HARQ_WB: return "HARQ write-back";
+      LATE_SOFT:    return "soft-output write";
+      LATE_HARD:    return "hard-decision write";
+      default:      return "encoder output write";
+    endcase
+  endfunction
+
+  function automatic bit late_present(input late_xfer_t xfer);
+    case (xfer)
+      LATE_HARQ_RD, LATE_HARQ_WB: return HARQ_EN;
+      LATE_TABLE:                 return TABLE_EN;
+      LATE_SOFT:                  return SOFT_OUT_EN;
+      LATE_ENC_OUT:               return ENCODER_EN;
+      default:                    return 1'b1;
+    endcase
+  endfunction
+
+  // Buffer at the start of a fresh 4 KiB page, so every burst but the last
+  // of a page has 32 beats. The hard decisions of a decode job are too short
+  // for that and start 256 bytes below a boundary instead.
+  function automatic longint unsigned page_buffer(input int unsigned bytes,
+                                                  input int unsigned below);
+    longint unsigned addr = u_tests.pool.alloc(bytes + 2 * PAGE_BYTES);
+    addr = (addr + PAGE_BYTES) & ~longint'(PAGE_BYTES - 1);
+    addr -= longint'(below);
+    u_mem.mem.fill(addr, bytes, 8'h00);
+    return addr;
+  endfunction
+
+  task automatic late_round(input late_xfer_t xfer, input int unsigned latency,
+                            input int unsigned pause, input logic [1:0] resp,
+                            input logic [31:0] tag);
+    desc_t           d;
+    int              ring;
+    int unsigned     dir;
+    int unsigned     id;
+    int unsigned     code;
+    int unsigned     harq_state;
+    longint unsigned low;
+    int unsigned     index;
+    record_t         expected;
+    int unsigned     later_before;
+    int unsigned     waiting_before;
+    int unsigned     later;
+    int unsigned     waiting;
+
+    ring = xfer == LATE_ENC_OUT ? 1 : 0;
+    harq_state = 0;
+    if (ring == 1) begin
+      d = desc_encode_k40(tag);
+      d.k = 13'(LATE_LONG_K);
+      d.f1 = 13'd263;
+      d.f2 = 13'd480;
+      d.e = 16'(LATE_LONG_E);
+    end else begin
+      d   = desc_decode_long(tag, 1);
+      d.e = 16'(LATE_LONG_E);
+    end
+    d.harq_mode = xfer == LATE_HARQ_RD ? 2'd2 : (xfer == LATE_HARQ_WB ? 2'd1 : 2'd0);
+    d.soft_out  = xfer == LATE_SOFT;
+    d.ilv_table = xfer == LATE_TABLE;
+    u_tests.pool.attach_zero(d, 1'b0);
+
+    case (xfer)
+      LATE_INPUT: begin
+        d.in_addr = page_buffer(int'(d.e), 0);
+        low = d.in_addr;
+        dir = LATE_RD;
+        id = RID_INPUT;
+        code = XFER_INPUT;
+      end
+      LATE_HARQ_RD: begin
+        d.harq_addr = page_buffer(ncb_of(d), 0);
+        low = d.harq_addr;
+        dir = LATE_RD;
+        id = RID_HARQ;
+        code = XFER_HARQ_RD;
+      end
+      LATE_TABLE: begin
+        d.table_addr = page_buffer(2 * int'(d.k), 0);
+        for (int j = 0; j < int'(d.k); j++) begin
+          u_mem.mem.write_byte(d.table_addr + longint'(2 * j), 8'(j));
+          u_mem.mem.write_byte(d.table_addr + longint'(2 * j + 1), 8'(j >> 8));
+        end
+        low  = d.table_addr;
+        dir  = LATE_RD;
+        id   = RID_TABLE;
+        code = XFER_TABLE;
+      end
+      LATE_HARQ_WB: begin
+        d.harq_addr = page_buffer(ncb_of(d), 0);
+        low = d.harq_addr;
+        harq_state = 2;
+        dir = LATE_WR;
+        id = WID_HARQ;
+        code = XFER_HARQ_WR;
+      end
+      LATE_SOFT: begin
+        d.soft_addr = page_buffer(int'(d.k), 0);
+        low = d.soft_addr;
+        dir = LATE_WR;
+        id = WID_SOFT;
+        code = XFER_SOFT;
+      end
+      LATE_HARD: begin
+        d.out_addr = page_buffer(int'(d.k) / 8, 256);
+        low = d.out_addr;
+        dir = LATE_WR;
+        id = WID_HARD;
+        code = XFER_HARD;
+      end
+      default: begin
+        d.out_addr = page_buffer((int'(d.e) + 7) / 8, 0);
+        low = d.out_addr;
+        dir = LATE_WR;
+        id = WID_ENC;
+        code = XFER_ENC_OUT;
+      end
+    endcase
+    u_mem.mem.add_error_range(dir == LATE_WR, low, low + 1, resp);
+
+    // Memory of the round
+    u_mem.rd_latency_min = latency;
+    u_mem.rd_latency_max = latency;
+    u_mem.wr_latency_min = latency;
+    u_mem.wr_latency_max = latency;
+    if (dir == LATE_RD) begin
+      u_mem.ar_pause_id     = int'(id);
+      u_mem.ar_pause_after  = u_mem.rd_bursts[id] + 1;
+      u_mem.ar_pause_cycles = pause;
+    end else begin
+      u_mem.aw_pause_id     = int'(id);
+      u_mem.aw_pause_after  = u_mem.wr_bursts[id] + 1;
+      u_mem.aw_pause_cycles = pause;
+    end
+
+    later_before = u_axi_chk.later_bursts[dir];
+    waiting_before = u_axi_chk.waiting_bursts[dir];
+    index = u_drv.next_index(ring);
+    expected = record_error(d.tag, ring, index, ST_DMA_ERR, xfer_detail(code, resp), harq_state);
+    void'(u_drv.post(ring, desc_pack(d), expected));
+    u_drv.doorbell(ring);
+    u_drv.wait_records(u_drv.consumed + 1, JOB_TIMEOUT);
+    u_drv.check_idle(200);
+
+    later   = u_axi_chk.later_bursts[dir] - later_before;
+    waiting = u_axi_chk.waiting_bursts[dir] - waiting_before;
+    late_seen += later;
+    if (later != 0) late_hit++;
+    note($sformatf(
+         "%s, latency %0d, pause %0d: %0d later bursts, %0d already requested",
+         late_name(
+             xfer
+         ),
+         latency,
+         pause,
+         later,
+         waiting
+         ));
+    u_mem.mem.clear_error_ranges();
+    u_mem.ar_pause_id = -1;
+    u_mem.aw_pause_id = -1;
+  endtask
+
+  // Latencies and pauses of each kind. Encoder output is produced at 16
+  // bits per cycle, about 512 cycles a burst, so its error must return late.
+  // The second burst of the hard decisions is requested a fixed time after
+  // the first, and only an error in the cycle before that leaves it queued,
+  // so the latency is stepped one cycle at a time across that point.
+  function automatic void late_settings(input late_xfer_t xfer, output int unsigned latencies[$],
+                                        output int unsigned pauses[$]);
+    case (xfer)
+      LATE_HARQ_WB, LATE_SOFT: begin
+        latencies = '{1, 4, 16, 40, 200};
+        pauses    = '{0, 24, 40, 64, 96, 160, 300};
+      end
+      LATE_ENC_OUT: begin
+        latencies = '{200, 400, 600, 800};
+        pauses    = '{0, 300, 700, 1400};
+      end
+      LATE_HARD: begin
+        latencies.delete();
+        for (int unsigned l = 30; l <= 90; l++) latencies.push_back(l);
+        pauses = '{400};
+      end
+      default: begin
+        latencies = '{1, 2, 4, 8, 16, 40};
+        pauses    = '{0, 3, 6, 12, 24, 48};
+      end
+    endcase
+  endfunction
+
+  task automatic test_late_burst();
+    string       which;
+    int unsigned dir;
+    int unsigned latencies[$];
+    int unsigned pauses   [$];
+    late_xfer_t  kinds    [$];
+    int unsigned single;
+    int unsigned rounds;
+    int unsigned seen;
+    int unsigned hit;
+
+    which = "rd";
+    void'($value$plusargs("late_dir=%s", which));
+    dir = which == "wr" ? LATE_WR : LATE_RD;
+    if (dir == LATE_RD) kinds = '{LATE_INPUT, LATE_HARQ_RD, LATE_TABLE};
+    else kinds = '{LATE_HARQ_WB, LATE_SOFT, LATE_ENC_OUT, LATE_HARD};
+
+    u_mem.ready_pct      = 100;
+    u_mem.w_ready_pct    = 100;
+    u_mem.gap_pct        = 0;
+    u_mem.stall_permille = 0;
+    u_drv.poll_gap       = 4;
+    start_rings(5, 5, CPL_RING, 7);
+
+    rounds = 0;
+    seen   = 0;
+    hit    = 0;
+    foreach (kinds[k]) begin
+      if (!late_present(kinds[k])) continue;
+      late_settings(kinds[k], latencies, pauses);
+      if ($value$plusargs("late_lat=%d", single)) latencies = '{single};
+      if ($value$plusargs("late_pause=%d", single)) pauses = '{single};
+      late_seen = 0;
+      late_hit  = 0;
+      foreach (latencies[l]) begin
+        foreach (pauses[p]) begin
+          late_round(kinds[k], latencies[l], pauses[p], rounds % 2 == 0 ? RESP_SLVERR : RESP_DECERR,
+                     32'hDA_0000 + 32'(rounds));
+          rounds++;
+        end
+      end
+      note($sformatf(
+           "%s: %0d rounds, later bursts in %0d of them",
+           late_name(
+               kinds[k]
+           ),
+           latencies.size() * pauses.size(),
+           late_hit
+           ));
+      seen += late_seen;
+      hit += late_hit;
+    end
+
+    u_tests.finish_jobs();
+    note($sformatf("%0d rounds, later bursts in %0d of them", rounds, hit));
+    if (seen == 0) fail("no burst of a failed transfer was requested after its error response");
+    u_drv.poll_gap       = 16;
+    u_mem.rd_latency_min = 20;
+    u_mem.rd_latency_max = 60;
+    u_mem.wr_latency_min = 20;
+    u_mem.wr_latency_max = 60;
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
   string selected;
@@ -525,7 +811,7 @@ module ptd_tb_bounds
 
   function automatic bit known(input string name);
     return name == "fetch_disable_bound" || name == "dma_err_pair" || name == "cpl_full_cons" ||
-        name == "cpl_page";
+        name == "cpl_page" || name == "late_burst";
   endfunction
 
   task automatic run(input string name);
@@ -562,6 +848,14 @@ module ptd_tb_bounds
     @(start);
     if (selected == "cpl_page") begin
       test_cpl_page();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "late_burst") begin
+      test_late_burst();
       finished = 1'b1;
     end
   end
