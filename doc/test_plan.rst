@@ -170,6 +170,49 @@ far below the watchdog. Without the memory checker the swapped reads were
 found only by the completion records about 10,000 and 26,000 cycles later,
 and the moved write error was not found.
 
+At the end of each run the manager checker reports how errors ended
+transfers. It counts the transfers that an error ended before their last
+burst was issued, the write transfers of the same ID held back until every
+issued burst of such a failed write had its response, and the later bursts.
+A later burst is a burst of a failed transfer requested after the cycle in
+which its error response was accepted. Bursts requested in or before that
+cycle and accepted after it are counted apart, because the rule allows them
+freely. The ``late_burst`` runs of section 1.2 reach the later burst on
+purpose, and their counts in ``make test-top`` are given in the table below.
+No run had more than one later burst in a transfer.
+
+=====================  ====================  ============  ====================
+Run                    Transfers             Rounds        Later bursts
+=====================  ====================  ============  ====================
+``late_burst_rd``      Input LLR read        36            27
+``late_burst_rd``      HARQ read             36            22
+``late_burst_rd``      Decode table read     36            0
+``late_burst_rd_min``  Input LLR read        36            27
+``late_burst_wr``      HARQ write-back       35            4
+``late_burst_wr``      Soft-output write     35            0
+``late_burst_wr``      Encoder output write  16            5
+``late_burst_wr``      Hard-decision write   61            1
+``late_burst_wr_min``  Hard-decision write   61            1
+=====================  ====================  ============  ====================
+
+Among the other error runs only ``dma_err_each_kind`` (one read) and
+``dma_err_early_lat`` (one write) had a later burst. The decode table read
+had none in any round, and the soft-output write had later bursts in an
+exploratory sequence of rounds but none in the sequence that is kept. The
+hard decisions of K = 6,144 fill two bursts around a 4 KiB boundary, and only
+a write response in exactly one cycle (a latency of 51 cycles) leaves the
+second burst queued.
+
+The limit of one later burst was seen to fail on a scratch copy of the
+testbench shell, which is not kept, in which R and B responses reach the
+block a number of cycles after the port takes them. With one cycle,
+``late_burst_rd`` stopped in cycle 141 with ``AR id 1 burst at
+000020009000, 32 beats: burst of a transfer requested 2 cycles after its
+error response``, while ``late_burst_wr`` still passed. With 41 cycles,
+``late_burst_rd`` stopped in cycle 180 and ``late_burst_wr`` in cycle 62,930
+on the second later burst of a HARQ write-back (``AW id 0``, 23 cycles after
+its error response).
+
 1.2 Directed runs on rules of the specification
 -----------------------------------------------
 
@@ -209,6 +252,17 @@ Runs                                Section  Rule and check
                                              ring of the build without the encoder.
 ``cpl_page_ref`` and                4.3      Record writes that meet at a 4 KiB boundary are
 ``cpl_page_ref_min``                         separate writes with their own responses.
+``late_burst_rd``,                  2.4      Long reads (input LLRs, HARQ buffer, decode
+``late_burst_rd_min``,                       table) and long writes (HARQ write-back, soft
+``late_burst_wr`` and                        output, encoder output, hard decisions across a
+``late_burst_wr_min``                        4 KiB boundary) fail on their first burst, one
+                                             job at a time, under a fixed memory latency and
+                                             a pause of the address ready after that burst.
+                                             The manager checker fails a second burst
+                                             requested after the error response, and the run
+                                             fails when no burst at all was requested after
+                                             one. Every job completes with DMA_ERR and the
+                                             code and response of its transfer.
 ``harq_wb_fail_chain``              4.4, 12  A long storing job and a long combining job fail
                                              their HARQ write-backs halfway, with short
                                              combining jobs on the same buffer between and
@@ -856,6 +910,8 @@ Runs                                        Failed jobs
 and ``stream_timer_*`` (default build)
 ``table_err_bad_entry``, ``job_errors``     Directed bad tables and failed table,
 and ``no_xfer_after_err``                   input, HARQ and write-back transfers
+``late_burst_rd``, ``late_burst_rd_min``    Long reads and writes failed on their
+and ``late_burst_wr``                       first burst, one job at a time
 ``badparam``, ``fetch_err``,                Parameter, fetch and DMA errors of the
 ``fetch_err_burst``, ``dma_err_*``,         model cases
 ``corner_harq_wb_err``,
@@ -1158,8 +1214,9 @@ per ID and address order within a transfer
 Split HARQ read: HARQ_ADDR + P first, then     2.4      Manager checker, every run (split reads in
 HARQ_ADDR, nothing when P is 0                          ``harq_store_combine``, ``harq_chain``,
                                                         ``corner_*``, streams and soak runs)
-Error response: at most one later burst,       2.4      Manager checker, ``dma_err_*``,
-issued bursts completed, held write transfers           ``no_xfer_after_err``, ``stream_faults``
+Error response: at most one later burst,       2.4      Manager checker, ``late_burst_*`` (later
+issued bursts completed, held write transfers           bursts reached, section 1.1), ``dma_err_*``,
+                                                        ``no_xfer_after_err``, ``stream_faults``
 Client IDs of the build                        2.4      Manager checker (each transfer starts a buffer of
                                                         its own client), every run
 Encoder table read on ID 4 directly after      2.4      Manager checker, ``table_mode``,
