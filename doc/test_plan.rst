@@ -1005,8 +1005,8 @@ Run                        Build    Stream and bus
 =========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
-prints the name, job count, run time and verdict of each. It fails when any
-seed fails. Each seed also draws its memory latency, ready and gap shares,
+prints the name, job count, last cycle, run time and verdict of each. It
+fails when any seed fails. Each seed also draws its memory latency, ready and gap shares,
 reordering or interleaving, stalls, poll interval and interrupt reference.
 About one seed in six first submits another stream and resets the block in
 its first descriptor reads, its first record write or its first input beats. The variables of the target are listed below.
@@ -1020,6 +1020,7 @@ Variable          Default    Meaning
 ``SOAK_PREFIX``   soak       Seed name prefix (environment)
 ``SOAK_TIMEOUT``  3600       Time limit of one run in seconds (environment)
 ``SOAK_WIDE``     0          1 adds the wide draw (environment)
+``SOAK_FREE``     0          1 gives the memory every freedom (environment)
 ================  =========  ===================================================
 
 The wide draw (``gen_case.py --soak --wide``, ``dv/model/README.rst``,
@@ -1041,6 +1042,16 @@ cycles. The ignored writes are checked by their effect only, through the
 records and the checked memory, and under ``+irq_ref`` through the interrupt
 reference. The testbench does not read back BAD_DB or the register values
 after them.
+
+The free draw (``gen_case.py --soak --free``) keeps the other draws of the
+seed and widens only the memory. Every read and write latency is drawn per
+burst from 1 cycle up to the drawn maximum or 300 cycles, whichever is
+larger. Responses are
+reordered across IDs, and on the default build read data must be
+interleaved across IDs at least once. Every channel (AR, R, AW, W and B)
+starts a stall of 1 to 200 cycles with a chance of 2 % in each cycle.
+One seed in three also holds AWREADY low until the first W beat of the
+burst has been offered (``+axi_aw_wait_w``).
 
 Case directories and logs are kept in ``build/soak_<build>``, with the drawn
 jobs in ``definition.json``. ``dv/tb/reduce_soak.py SEED PATTERN`` reduces a

@@ -974,7 +974,7 @@ def drain_writes(rng, pick):
     return writes
 
 
-def soak_plusargs(name, abandoned=None, interleave=True, input_point=False, wide=False):
+def soak_plusargs(name, abandoned=None, interleave=True, input_point=False, wide=False, free=False):
     """Memory timing, polling and interrupt settings of a soak run, drawn from its name."""
     rng = np.random.default_rng(seed_of(f"{name}/soak/bus"))
     draw = lambda lo, hi: int(rng.integers(lo, hi + 1))
@@ -990,14 +990,30 @@ def soak_plusargs(name, abandoned=None, interleave=True, input_point=False, wide
             slow = np.random.default_rng(seed_of(f"{name}/soak/slow/{channel}"))
             low = [1, 5, 20, 200, 600, 1500][int(slow.integers(0, 6))]
             high = low + [0, 40, 300, 1000, 3000][int(slow.integers(0, 5))]
+
+        # Free runs spread every latency from one cycle up
+        if free:
+            low, high = 1, max(high, 300)
         args += [f"+axi_{channel}_lat={low}", f"+axi_{channel}_lat_max={high}"]
     args += [f"+axi_ready_pct={pick([100, 90, 70, 50, 30, 15])}", f"+axi_gap_pct={pick([0, 10, 30, 50])}"]
-    if draw(0, 3) == 0:
+    in_order = draw(0, 3) == 0
+    interleaved = not in_order and draw(0, 2) == 0 and interleave
+    stalled = draw(0, 2) == 0
+    stall = [f"+axi_stall_permille={pick([2, 10, 20])}", f"+axi_stall_max={pick([50, 300])}"] if stalled else []
+
+    # Free runs always reorder, interleave where the build overlaps enough
+    # reads, and stall every channel. A third of them also hold AWREADY low
+    # until a W beat of the burst, from a stream of their own.
+    if free:
+        in_order, interleaved = False, interleave
+        stall = ["+axi_stall_permille=20", "+axi_stall_max=200"]
+        if np.random.default_rng(seed_of(f"{name}/soak/free")).random() < 1 / 3:
+            stall.append("+axi_aw_wait_w")
+    if in_order:
         args.append("+axi_reorder=0")
-    elif draw(0, 2) == 0 and interleave:
+    elif interleaved:
         args.append("+axi_interleave")
-    if draw(0, 2) == 0:
-        args += [f"+axi_stall_permille={pick([2, 10, 20])}", f"+axi_stall_max={pick([50, 300])}"]
+    args += stall
     if not abandoned and draw(0, 1) == 0:
         args.append("+irq_ref")
     if abandoned:
@@ -1484,6 +1500,8 @@ def main():
     parser.add_argument("--build", choices=("default", "minimal"), default="default")
     parser.add_argument("--wide", action="store_true",
                         help="with --soak, also draw register events and wider settings")
+    parser.add_argument("--free", action="store_true",
+                        help="with --soak, give the memory every freedom of the testbench")
     parser.add_argument("--seed", help="seed string in place of the one of the definition")
     args = parser.parse_args()
     if args.soak:
@@ -1507,7 +1525,7 @@ def main():
         with open(os.path.join(args.outdir, "plusargs.txt"), "w") as out:
             # The build without options overlaps too few reads to interleave
             plusargs = soak_plusargs(args.definition, reset_dir, interleave=args.build == "default",
-                                     input_point=input_point, wide=args.wide)
+                                     input_point=input_point, wide=args.wide, free=args.free)
             out.write(" ".join(plusargs) + "\n")
         return
     with open(args.definition) as src:

@@ -3,7 +3,8 @@
 # run_soak.sh : soak seeds on one build, one run at a time
 # =============================================================================
 # Usage: run_soak.sh COUNT FIRST BUILD CONFIG. Seeds are named soak_NNNN from
-# FIRST on, or SOAK_PREFIX_NNNN. SOAK_WIDE=1 adds the wide draw.
+# FIRST on, or SOAK_PREFIX_NNNN. SOAK_WIDE=1 adds the wide draw and SOAK_FREE=1
+# the widest memory freedom.
 set -u
 count=$1
 first=$2
@@ -12,6 +13,8 @@ cfg=$4
 prefix=${SOAK_PREFIX:-soak}
 wide=
 [ "${SOAK_WIDE:-0}" = 0 ] || wide=1
+free=
+[ "${SOAK_FREE:-0}" = 0 ] || free=1
 bin=$build/tb_$cfg/Vptd_tb_top
 out=$build/soak_$cfg
 mkdir -p "$out"
@@ -29,7 +32,7 @@ for ((n = first; n < first + count; n++)); do
   rm -rf "$dir"
 
   # Case and plusargs
-  if ! ${PYTHON:-python3} -B dv/model/gen_case.py --soak ${wide:+--wide} --build "$cfg" "$name" "$dir" \
+  if ! ${PYTHON:-python3} -B dv/model/gen_case.py --soak ${wide:+--wide} ${free:+--free} --build "$cfg" "$name" "$dir" \
     > "$log" 2>&1; then
     echo "FAIL $name: case generation, $(tail -n 1 "$log")"
     fail=$((fail + 1))
@@ -45,12 +48,13 @@ for ((n = first; n < first + count; n++)); do
   rc=$?
   took=$(($(date +%s) - start))
   jobs=$(awk '$1 ~ /^[0-9]+$/ && NF > 15' "$dir/info.txt" | wc -l)
+  cycles=$(grep -v '%' "$log" | grep -o '^\[[0-9]*\]' | tail -n 1 | tr -d '[]')
   if [ $rc -eq 0 ] && grep -qx "PASS $name" "$log"; then
-    echo "PASS $name ($jobs jobs, $took s)"
+    echo "PASS $name ($jobs jobs, ${cycles:-0} cycles, $took s)"
     pass=$((pass + 1))
   else
     reason=$(grep -m1 -E "^FAIL $name|%Error|%Fatal|Assertion" "$log" || echo "exit code $rc")
-    echo "FAIL $name ($jobs jobs, $took s): ${reason#FAIL $name: }"
+    echo "FAIL $name ($jobs jobs, ${cycles:-0} cycles, $took s): ${reason#FAIL $name: }"
     fail=$((fail + 1))
   fi
 done
