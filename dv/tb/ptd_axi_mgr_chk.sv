@@ -62,6 +62,7 @@ module ptd_axi_mgr_chk
     logic [63:0]                 harq_stop;
     logic [READ_SLOTS-1:0][63:0] read_start;
     logic [READ_SLOTS-1:0]       read_due;
+    logic [READ_SLOTS-1:0][31:0] read_serial;
     wb_state_t                   wb_state;
     logic [31:0]                 wb_serial;
     logic [63:0]                 wb_next;
@@ -719,6 +720,7 @@ module ptd_axi_mgr_chk
     if (dir == RD && resp != RESP_OKAY) begin
       if (id == RID_INPUT || id == RID_HARQ) pair_error[RID_HARQ] = 1'b1;
       if (id == RID_ENC) pair_error[RID_ENC] = 1'b1;
+      if (id == RID_INPUT || id == RID_HARQ) drop_write_back(id, head.serial);
     end
     if (trace && resp != RESP_OKAY) begin
       note($sformatf(
@@ -795,6 +797,7 @@ module ptd_axi_mgr_chk
             )) begin
           owner = n;
           dec_jobs[n].read_due[slot] = 1'b0;
+          dec_jobs[n].read_serial[slot] = serial[RD][id];
         end
       end
       if (owner >= 0) break;
@@ -822,13 +825,31 @@ module ptd_axi_mgr_chk
     end
   endfunction
 
+  // A job whose input or HARQ read failed writes nothing back (section 12),
+  // so reads of later jobs no longer wait for it
+  function automatic void drop_write_back(input int unsigned id, input logic [31:0] failing);
+    foreach (dec_jobs[n]) begin
+      if (dec_jobs[n].wb_state != WB_WAIT) continue;
+      for (int slot = 0; slot < READ_SLOTS; slot++) begin
+        if (!slot_of_id(id, slot) || dec_jobs[n].read_due[slot]) continue;
+        if (dec_jobs[n].read_serial[slot] == failing) dec_jobs[n].wb_state = WB_NONE;
+      end
+      if (dec_jobs[n].wb_state != WB_NONE) continue;
+      for (int w = wb_waits.size() - 1; w >= 0; w--) begin
+        if (wb_waits[w].earlier == dec_jobs[n].number) wb_waits.delete(w);
+      end
+    end
+  endfunction
+
   // The first write-back transfer on a buffer belongs to the oldest job that
-  // has yet to write it back
+  // has yet to write it back. A write-back starts only after the input read of
+  // its job (section 5.4), so a job that has not read its input, such as one
+  // that failed its checks and whose record is still to come, is passed over.
   function automatic void take_wb_burst(input longint unsigned addr, input int unsigned beats,
                                         input bit opened);
     if (opened) begin
       foreach (dec_jobs[n]) begin
-        if (dec_jobs[n].wb_state != WB_WAIT || beat_of(
+        if (dec_jobs[n].wb_state != WB_WAIT || dec_jobs[n].read_due[SLOT_INPUT] || beat_of(
                 dec_jobs[n].harq_start
             ) != beat_of(
                 addr
