@@ -348,6 +348,16 @@ module ptd_axi_mgr_chk
     return want;
   endfunction
 
+  function automatic bit continues(input int unsigned dir, input int unsigned id,
+                                   input longint unsigned first, input int unsigned beats);
+    foreach (candidates[dir][id][n]) begin
+      buffer_t buffer = candidates[dir][id][n];
+      if (beat_end(buffer.start + buffer.bytes) <= first) continue;
+      if (beats_wanted(first, buffer) == longint'(beats)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int unsigned outstanding_of(input int unsigned dir, input int unsigned id,
                                                  input int unsigned which);
     int unsigned count = 0;
@@ -624,6 +634,14 @@ module ptd_axi_mgr_chk
       end
     end
     if (open[dir][id] && may_close[dir][id] && addr != next_addr[dir][id]) open[dir][id] = 1'b0;
+
+    // A transfer that may end here goes on only with a burst that fits one of
+    // its longer candidates. Any other burst from the next beat starts a new
+    // transfer, such as the first HARQ read of the next job on the buffer
+    // after a second part that ends in the beat before.
+    if (open[dir][id] && may_close[dir][id] && !continues(dir, id, first, beats)) begin
+      open[dir][id] = 1'b0;
+    end
     if (open[dir][id]) begin
       if (addr != next_addr[dir][id]) begin
         fail($sformatf(
