@@ -793,6 +793,34 @@ def test_region_placement():
             regions.add(region)
 
 
+def test_soak_free_plusargs():
+    import gen_case
+
+    def value(args, key):
+        return [int(arg.split("=")[1]) for arg in args if arg.startswith(f"+{key}=")]
+
+    aw_wait = 0
+    for n in range(60):
+        name = f"selftest_free_{n:02d}"
+        for interleave in (True, False):
+            plain = gen_case.soak_plusargs(name, interleave=interleave, wide=True)
+            free = gen_case.soak_plusargs(name, interleave=interleave, wide=True, free=True)
+
+            # poll, interrupt and AXI4-Lite draws stay as they were
+            keep = ("+check_irq", "+poll_gap", "+axi_ready_pct", "+axi_gap_pct", "+irq_ref", "+axil_gap")
+            assert [a for a in plain if a.startswith(keep)] == [a for a in free if a.startswith(keep)]
+
+            assert "+axi_reorder=0" not in free
+            assert ("+axi_interleave" in free) == interleave
+            assert value(free, "axi_stall_permille") == [20] and value(free, "axi_stall_max") == [200]
+            for channel in ("rd", "wr"):
+                drawn = value(plain, f"axi_{channel}_lat_max")[0]
+                assert value(free, f"axi_{channel}_lat") == [1]
+                assert value(free, f"axi_{channel}_lat_max") == [max(drawn, 300)]
+            aw_wait += "+axi_aw_wait_w" in free
+    assert 20 < aw_wait < 60
+
+
 def main():
     tests = [(name, fn) for name, fn in globals().items() if name.startswith("test_") and callable(fn)]
     for name, fn in tests:
