@@ -1002,6 +1002,28 @@ Run                        Build    Stream and bus
 ``soak_cpl_err_race``      default  Nineteen jobs left of the wide seed ``wide_0074``,
                                     whose failed write of record 1 meets a record
                                     write shown on AW in the same cycle
+``soak_free_rings2``       default  Free seed ``soak_campaign_0051``, 76 jobs starting
+                                    on decode, encode and completion rings of two
+                                    entries, six ring moves, AWREADY after a W beat
+``soak_free_reset_moves``  default  Free seed ``soak_campaign_0028`` after a reset in
+                                    the descriptor reads of
+                                    ``soak_free_abandon_moves``, seven ring moves and
+                                    two failed record writes
+``soak_free_reset_aw``     default  Free seed ``soak_campaign_0043`` after a reset at
+                                    the first record write of
+                                    ``soak_free_abandon_aw``, decode and completion
+                                    rings of two entries, AWREADY after a W beat
+``soak_free_reset_min``    minimal  Free seed ``soak_campaign_0029`` after a reset at
+                                    the first record write of
+                                    ``soak_free_abandon_min``, four ring moves and two
+                                    failed record writes
+``soak_harq_next_part``    default  Fifteen jobs left of ``soak_campaign_0061``, where
+                                    the first HARQ read of a job starts in the beat
+                                    after the second HARQ read of the job before it
+``soak_harq_wb_owner``     default  Five jobs left of ``soak_campaign_0008``, where a
+                                    combining job writes its HARQ buffer back while
+                                    the record of an earlier job on that buffer,
+                                    which failed its field check, is still to come
 =========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
@@ -1160,6 +1182,83 @@ With ``+irq_ref`` added it stops in cycle 8401 with the failure text of
 interrupt reference that follows an unknown STATUS.BUSY does not yet name
 the event that made it unknown. The seed ``wide_0004`` has not been run again since the
 stop of the completion client was added.
+
+The seeds below were run with both the wide and the free draw
+(``SOAK_WIDE=1``, ``SOAK_FREE=1`` and ``SOAK_PREFIX=soak_campaign`` on
+``make soak``), two runs at a time. Every default seed passes on the
+testbench of this commit, and the cycles are those of that run. Apart from
+``0061``, the seeds ``soak_campaign_0031`` to ``0070`` last ran before the
+second checker fix below, which changes only runs that the checker failed
+before. The minimal seeds ran before both fixes, which cannot change a
+passing run without HARQ write-backs.
+
+==========  ==========================  =====  ==========  ======  ==================
+Build       Seeds                       Jobs   Cycles      Passed  Failed at first
+==========  ==========================  =====  ==========  ======  ==================
+default     ``soak_campaign_0001`` to   4,261  17,022,941  70      ``0008``, ``0016``,
+            ``0070``                                               ``0023``, ``0061``
+                                                                   and ``0070``
+minimal     ``soak_campaign_0001`` to   3,589  7,086,321   60      None
+            ``0060``
+==========  ==========================  =====  ==========  ======  ==================
+
+Of the default jobs 3,116 completed OK, 365 with BAD_FIELD, 213 with
+BAD_TABLE, 511 with DMA_ERR and 56 with FETCH_ERR. On the build without
+options 1,830 of 3,589 jobs ended UNSUPPORTED. 11 default and 8 minimal
+seeds reset the block during an abandoned stream, the streams moved a ring
+240 times, and 31 default and 27 minimal seeds held AWREADY until a W beat.
+The four seeds of the free draw in the list were picked because no other
+seed of the campaign combines their states. ``soak_free_rings2`` is the only
+default seed that starts with all three rings at two entries.
+``soak_free_reset_moves`` is the only default seed with a reset, two failed
+record writes and seven ring moves. ``soak_free_reset_aw`` is the only one
+with a reset at a record write, AWREADY after a W beat and decode and
+completion rings of two entries, and ``soak_free_reset_min`` is the only
+minimal seed with a reset and two failed record writes. Each runs in under
+90 seconds.
+
+The failures were judged as follows. None was a fault of the design.
+
+``soak_campaign_0008``, ``0016`` and ``0023`` (default build, run line of
+``make soak`` as above) failed in ``ptd_axi_mgr_chk`` with "AR id 2 burst at
+008e2158eee0 requested in cycle 251470, before the last write-back response
+of an earlier job on HARQ buffer 008e2158b6b5, write-back started in cycle
+258118" and the same text for input reads. ``reduce_soak.py`` cut them to
+five, three and three jobs, and the first is ``soak_harq_wb_owner``. Section
+4.4 of the specification allows no read of a later job on a HARQ buffer
+before the last write response of the earlier job's write-back, and section
+5.4 starts the write-back of a job only after its input read. In each seed
+the write-back that started was that of the later job itself. The checker
+gave it to the oldest job on the buffer still waiting for a write-back. In
+``0008`` and ``0016`` that was a job of the same HARQ process that failed
+its field check, whose record was still to come. In ``0023`` it was a second
+copy of a descriptor that was read again after a failed beat in front of it
+(section 4.2), because the checker registers a descriptor from every read
+whose own beats are clean. The testbench was wrong. The checker now gives a
+write-back only to a job that has requested its input read, and a job whose
+input or HARQ read fails no longer holds the reads of later jobs. The
+second copy of a descriptor is still registered, and the new rule is what
+keeps it from taking a write-back.
+
+``soak_campaign_0061`` (default build) failed with "AR id 2 burst at
+00a3b4d9a940, 26 beats: 1 beats expected in buffer 00a3b4d9a542 to
+00a3b4d9a958". ``reduce_soak.py`` cut it to the fifteen jobs of
+``soak_harq_next_part``. Two combining jobs read one HARQ buffer with
+different P, so their second HARQ reads both start at HARQ_ADDR and both
+begin with the same burst of 32 beats. The checker kept both as candidates,
+and when the first HARQ read of the second job started in the next beat, at
+HARQ_ADDR + P of that job, it took the burst for the rest of the longer
+candidate. Section 2.4 lets the second transfer of the first job end in the
+beat before, so the design was right. A transfer that may end is now
+continued only by a burst whose length fits one of its longer candidates,
+and any other burst starts a new transfer. The fifteen jobs leave the
+memory no read burst to interleave, so the reduced run leaves out
+``+axi_interleave``, which would fail it on that count alone. Its read data
+can still be interleaved, as in every run that reorders responses.
+
+``soak_campaign_0070`` (default build) ended after 16 seconds with exit code
+143, a SIGTERM that came from outside the run and not from the time limit
+of ``SOAK_TIMEOUT``. The seed passed when it was run again.
 
 1.8 Rules without a check
 -------------------------
