@@ -612,6 +612,18 @@ module ptd_axi_mgr_chk
       return;
     end
 
+    if (open[dir][id] && may_close[dir][id] && addr != next_addr[dir][id]) open[dir][id] = 1'b0;
+
+    // A transfer that may end here goes on only with a burst that fits one of
+    // its longer candidates. Any other burst from the next beat starts a new
+    // transfer, such as the first HARQ read of the next job on the buffer
+    // after a second part that ends in the beat before. These checks come before
+    // the count of bursts after an error, to avoid taking such a burst for a
+    // later burst of a failed transfer.
+    if (open[dir][id] && may_close[dir][id] && !continues(dir, id, first, beats)) begin
+      open[dir][id] = 1'b0;
+    end
+
     // Bursts of one transfer follow each other without another transfer of
     // the ID in between. An error ends the transfer, and at most one burst
     // requested after the error response may still follow.
@@ -632,15 +644,6 @@ module ptd_axi_mgr_chk
       end else begin
         waiting_bursts[dir]++;
       end
-    end
-    if (open[dir][id] && may_close[dir][id] && addr != next_addr[dir][id]) open[dir][id] = 1'b0;
-
-    // A transfer that may end here goes on only with a burst that fits one of
-    // its longer candidates. Any other burst from the next beat starts a new
-    // transfer, such as the first HARQ read of the next job on the buffer
-    // after a second part that ends in the beat before.
-    if (open[dir][id] && may_close[dir][id] && !continues(dir, id, first, beats)) begin
-      open[dir][id] = 1'b0;
     end
     if (open[dir][id]) begin
       if (addr != next_addr[dir][id]) begin
