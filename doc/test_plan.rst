@@ -1185,8 +1185,10 @@ stop of the completion client was added.
 
 The seeds below were run with both the wide and the free draw
 (``SOAK_WIDE=1``, ``SOAK_FREE=1`` and ``SOAK_PREFIX=soak_campaign`` on
-``make soak``), two runs at a time. Every default seed passes on the
-testbench of this commit, and the cycles are those of that run. Apart from
+``make soak``), two runs at a time. Every default seed passed at the end of
+the campaign, and the cycles are those of that run. The campaign was not
+run again after the counts of later bursts (section 1.1) were added to the
+manager checker. Apart from
 ``0061``, the seeds ``soak_campaign_0031`` to ``0070`` last ran before the
 second checker fix below, which changes only runs that the checker failed
 before. The minimal seeds ran before both fixes, which cannot change a

@@ -80,8 +80,9 @@ beside layout runs, above the half hour that CI aims at. 275 of the 278
 top-level runs pass, and the three listed failures fail with their text. Line
 coverage was 948 of 963 (98.44 %), branch coverage 1,742 of 1,762
 (98.86 %), 89 of 89 cover points, and `make mutants` closed all 46 rows in
-958 s at four jobs. Later commits changed only kept layout reports and
-documents.
+958 s at four jobs. Later commits have not run under `.ci/run`. Besides
+layout reports and documents, they add job-queue bench tests, formal
+proofs, top-level runs and rules of the manager checker.
 
 The targets of `make ci` are listed below.
 
