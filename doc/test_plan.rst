@@ -170,6 +170,49 @@ far below the watchdog. Without the memory checker the swapped reads were
 found only by the completion records about 10,000 and 26,000 cycles later,
 and the moved write error was not found.
 
+At the end of each run the manager checker reports how errors ended
+transfers. It counts the transfers that an error ended before their last
+burst was issued, the write transfers of the same ID held back until every
+issued burst of such a failed write had its response, and the later bursts.
+A later burst is a burst of a failed transfer requested after the cycle in
+which its error response was accepted. Bursts requested in or before that
+cycle and accepted after it are counted apart, because the rule allows them
+freely. The ``late_burst`` runs of section 1.2 reach the later burst on
+purpose, and their counts in ``make test-top`` are given in the table below.
+No run had more than one later burst in a transfer.
+
+=====================  ====================  ============  ====================
+Run                    Transfers             Rounds        Later bursts
+=====================  ====================  ============  ====================
+``late_burst_rd``      Input LLR read        36            27
+``late_burst_rd``      HARQ read             36            22
+``late_burst_rd``      Decode table read     36            0
+``late_burst_rd_min``  Input LLR read        36            27
+``late_burst_wr``      HARQ write-back       35            4
+``late_burst_wr``      Soft-output write     35            0
+``late_burst_wr``      Encoder output write  16            5
+``late_burst_wr``      Hard-decision write   61            1
+``late_burst_wr_min``  Hard-decision write   61            1
+=====================  ====================  ============  ====================
+
+Among the other error runs only ``dma_err_each_kind`` (one read) and
+``dma_err_early_lat`` (one write) had a later burst. The decode table read
+had none in any round, and the soft-output write had later bursts in an
+exploratory sequence of rounds but none in the sequence that is kept. The
+hard decisions of K = 6,144 fill two bursts around a 4 KiB boundary, and only
+a write response in exactly one cycle (a latency of 51 cycles) leaves the
+second burst queued.
+
+The limit of one later burst was seen to fail on a scratch copy of the
+testbench shell, which is not kept, in which R and B responses reach the
+block a number of cycles after the port takes them. With one cycle,
+``late_burst_rd`` stopped in cycle 141 with ``AR id 1 burst at
+000020009000, 32 beats: burst of a transfer requested 2 cycles after its
+error response``, while ``late_burst_wr`` still passed. With 41 cycles,
+``late_burst_rd`` stopped in cycle 180 and ``late_burst_wr`` in cycle 62,930
+on the second later burst of a HARQ write-back (``AW id 0``, 23 cycles after
+its error response).
+
 1.2 Directed runs on rules of the specification
 -----------------------------------------------
 
@@ -209,6 +252,17 @@ Runs                                Section  Rule and check
                                              ring of the build without the encoder.
 ``cpl_page_ref`` and                4.3      Record writes that meet at a 4 KiB boundary are
 ``cpl_page_ref_min``                         separate writes with their own responses.
+``late_burst_rd``,                  2.4      Long reads (input LLRs, HARQ buffer, decode
+``late_burst_rd_min``,                       table) and long writes (HARQ write-back, soft
+``late_burst_wr`` and                        output, encoder output, hard decisions across a
+``late_burst_wr_min``                        4 KiB boundary) fail on their first burst, one
+                                             job at a time, under a fixed memory latency and
+                                             a pause of the address ready after that burst.
+                                             The manager checker fails a second burst
+                                             requested after the error response, and the run
+                                             fails when no burst at all was requested after
+                                             one. Every job completes with DMA_ERR and the
+                                             code and response of its transfer.
 ``harq_wb_fail_chain``              4.4, 12  A long storing job and a long combining job fail
                                              their HARQ write-backs halfway, with short
                                              combining jobs on the same buffer between and
@@ -890,6 +944,8 @@ Runs                                        Failed jobs
 and ``stream_timer_*`` (default build)
 ``table_err_bad_entry``, ``job_errors``     Directed bad tables and failed table,
 and ``no_xfer_after_err``                   input, HARQ and write-back transfers
+``late_burst_rd``, ``late_burst_rd_min``    Long reads and writes failed on their
+and ``late_burst_wr``                       first burst, one job at a time
 ``badparam``, ``fetch_err``,                Parameter, fetch and DMA errors of the
 ``fetch_err_burst``, ``dma_err_*``,         model cases
 ``corner_harq_wb_err``,
@@ -980,11 +1036,33 @@ Run                        Build    Stream and bus
 ``soak_cpl_err_race``      default  Nineteen jobs left of the wide seed ``wide_0074``,
                                     whose failed write of record 1 meets a record
                                     write shown on AW in the same cycle
+``soak_free_rings2``       default  Free seed ``soak_campaign_0051``, 76 jobs starting
+                                    on decode, encode and completion rings of two
+                                    entries, six ring moves, AWREADY after a W beat
+``soak_free_reset_moves``  default  Free seed ``soak_campaign_0028`` after a reset in
+                                    the descriptor reads of
+                                    ``soak_free_abandon_moves``, seven ring moves and
+                                    two failed record writes
+``soak_free_reset_aw``     default  Free seed ``soak_campaign_0043`` after a reset at
+                                    the first record write of
+                                    ``soak_free_abandon_aw``, decode and completion
+                                    rings of two entries, AWREADY after a W beat
+``soak_free_reset_min``    minimal  Free seed ``soak_campaign_0029`` after a reset at
+                                    the first record write of
+                                    ``soak_free_abandon_min``, four ring moves and two
+                                    failed record writes
+``soak_harq_next_part``    default  Fifteen jobs left of ``soak_campaign_0061``, where
+                                    the first HARQ read of a job starts in the beat
+                                    after the second HARQ read of the job before it
+``soak_harq_wb_owner``     default  Five jobs left of ``soak_campaign_0008``, where a
+                                    combining job writes its HARQ buffer back while
+                                    the record of an earlier job on that buffer,
+                                    which failed its field check, is still to come
 =========================  =======  ===================================================
 
 ``make soak`` runs many more seeds outside ``make test``, one at a time, and
-prints the name, job count, run time and verdict of each. It fails when any
-seed fails. Each seed also draws its memory latency, ready and gap shares,
+prints the name, job count, last cycle, run time and verdict of each. It
+fails when any seed fails. Each seed also draws its memory latency, ready and gap shares,
 reordering or interleaving, stalls, poll interval and interrupt reference.
 About one seed in six first submits another stream and resets the block in
 its first descriptor reads, its first record write or its first input beats. The variables of the target are listed below.
@@ -998,6 +1076,7 @@ Variable          Default    Meaning
 ``SOAK_PREFIX``   soak       Seed name prefix (environment)
 ``SOAK_TIMEOUT``  3600       Time limit of one run in seconds (environment)
 ``SOAK_WIDE``     0          1 adds the wide draw (environment)
+``SOAK_FREE``     0          1 gives the memory every freedom (environment)
 ================  =========  ===================================================
 
 The wide draw (``gen_case.py --soak --wide``, ``dv/model/README.rst``,
@@ -1019,6 +1098,16 @@ cycles. The ignored writes are checked by their effect only, through the
 records and the checked memory, and under ``+irq_ref`` through the interrupt
 reference. The testbench does not read back BAD_DB or the register values
 after them.
+
+The free draw (``gen_case.py --soak --free``) keeps the other draws of the
+seed and widens only the memory. Every read and write latency is drawn per
+burst from 1 cycle up to the drawn maximum or 300 cycles, whichever is
+larger. Responses are
+reordered across IDs, and on the default build read data must be
+interleaved across IDs at least once. Every channel (AR, R, AW, W and B)
+starts a stall of 1 to 200 cycles with a chance of 2 % in each cycle.
+One seed in three also holds AWREADY low until the first W beat of the
+burst has been offered (``+axi_aw_wait_w``).
 
 Case directories and logs are kept in ``build/soak_<build>``, with the drawn
 jobs in ``definition.json``. ``dv/tb/reduce_soak.py SEED PATTERN`` reduces a
@@ -1128,6 +1217,85 @@ interrupt reference that follows an unknown STATUS.BUSY does not yet name
 the event that made it unknown. The seed ``wide_0004`` has not been run again since the
 stop of the completion client was added.
 
+The seeds below were run with both the wide and the free draw
+(``SOAK_WIDE=1``, ``SOAK_FREE=1`` and ``SOAK_PREFIX=soak_campaign`` on
+``make soak``), two runs at a time. Every default seed passed at the end of
+the campaign, and the cycles are those of that run. The campaign was not
+run again after the counts of later bursts (section 1.1) were added to the
+manager checker. Apart from
+``0061``, the seeds ``soak_campaign_0031`` to ``0070`` last ran before the
+second checker fix below, which changes only runs that the checker failed
+before. The minimal seeds ran before both fixes, which cannot change a
+passing run without HARQ write-backs.
+
+==========  ==========================  =====  ==========  ======  ==================
+Build       Seeds                       Jobs   Cycles      Passed  Failed at first
+==========  ==========================  =====  ==========  ======  ==================
+default     ``soak_campaign_0001`` to   4,261  17,022,941  70      ``0008``, ``0016``,
+            ``0070``                                               ``0023``, ``0061``
+                                                                   and ``0070``
+minimal     ``soak_campaign_0001`` to   3,589  7,086,321   60      None
+            ``0060``
+==========  ==========================  =====  ==========  ======  ==================
+
+Of the default jobs 3,116 completed OK, 365 with BAD_FIELD, 213 with
+BAD_TABLE, 511 with DMA_ERR and 56 with FETCH_ERR. On the build without
+options 1,830 of 3,589 jobs ended UNSUPPORTED. 11 default and 8 minimal
+seeds reset the block during an abandoned stream, the streams moved a ring
+240 times, and 31 default and 27 minimal seeds held AWREADY until a W beat.
+The four seeds of the free draw in the list were picked because no other
+seed of the campaign combines their states. ``soak_free_rings2`` is the only
+default seed that starts with all three rings at two entries.
+``soak_free_reset_moves`` is the only default seed with a reset, two failed
+record writes and seven ring moves. ``soak_free_reset_aw`` is the only one
+with a reset at a record write, AWREADY after a W beat and decode and
+completion rings of two entries, and ``soak_free_reset_min`` is the only
+minimal seed with a reset and two failed record writes. Each runs in under
+90 seconds.
+
+The failures were judged as follows. None was a fault of the design.
+
+``soak_campaign_0008``, ``0016`` and ``0023`` (default build, run line of
+``make soak`` as above) failed in ``ptd_axi_mgr_chk`` with "AR id 2 burst at
+008e2158eee0 requested in cycle 251470, before the last write-back response
+of an earlier job on HARQ buffer 008e2158b6b5, write-back started in cycle
+258118" and the same text for input reads. ``reduce_soak.py`` cut them to
+five, three and three jobs, and the first is ``soak_harq_wb_owner``. Section
+4.4 of the specification allows no read of a later job on a HARQ buffer
+before the last write response of the earlier job's write-back, and section
+5.4 starts the write-back of a job only after its input read. In each seed
+the write-back that started was that of the later job itself. The checker
+gave it to the oldest job on the buffer still waiting for a write-back. In
+``0008`` and ``0016`` that was a job of the same HARQ process that failed
+its field check, whose record was still to come. In ``0023`` it was a second
+copy of a descriptor that was read again after a failed beat in front of it
+(section 4.2), because the checker registers a descriptor from every read
+whose own beats are clean. The testbench was wrong. The checker now gives a
+write-back only to a job that has requested its input read, and a job whose
+input or HARQ read fails no longer holds the reads of later jobs. The
+second copy of a descriptor is still registered, and the new rule is what
+keeps it from taking a write-back.
+
+``soak_campaign_0061`` (default build) failed with "AR id 2 burst at
+00a3b4d9a940, 26 beats: 1 beats expected in buffer 00a3b4d9a542 to
+00a3b4d9a958". ``reduce_soak.py`` cut it to the fifteen jobs of
+``soak_harq_next_part``. Two combining jobs read one HARQ buffer with
+different P, so their second HARQ reads both start at HARQ_ADDR and both
+begin with the same burst of 32 beats. The checker kept both as candidates,
+and when the first HARQ read of the second job started in the next beat, at
+HARQ_ADDR + P of that job, it took the burst for the rest of the longer
+candidate. Section 2.4 lets the second transfer of the first job end in the
+beat before, so the design was right. A transfer that may end is now
+continued only by a burst whose length fits one of its longer candidates,
+and any other burst starts a new transfer. The fifteen jobs leave the
+memory no read burst to interleave, so the reduced run leaves out
+``+axi_interleave``, which would fail it on that count alone. Its read data
+can still be interleaved, as in every run that reorders responses.
+
+``soak_campaign_0070`` (default build) ended after 16 seconds with exit code
+143, a SIGTERM that came from outside the run and not from the time limit
+of ``SOAK_TIMEOUT``. The seed passed when it was run again.
+
 1.8 Rules without a check
 -------------------------
 
@@ -1175,8 +1343,9 @@ per ID and address order within a transfer
 Split HARQ read: HARQ_ADDR + P first, then     2.4      Manager checker, every run (split reads in
 HARQ_ADDR, nothing when P is 0                          ``harq_store_combine``, ``harq_chain``,
                                                         ``corner_*``, streams and soak runs)
-Error response: at most one later burst,       2.4      Manager checker, ``dma_err_*``,
-issued bursts completed, held write transfers           ``no_xfer_after_err``, ``stream_faults``
+Error response: at most one later burst,       2.4      Manager checker, ``late_burst_*`` (later
+issued bursts completed, held write transfers           bursts reached, section 1.1), ``dma_err_*``,
+                                                        ``no_xfer_after_err``, ``stream_faults``
 Client IDs of the build                        2.4      Manager checker (each transfer starts a buffer of
                                                         its own client), every run
 Encoder table read on ID 4 directly after      2.4      Manager checker, ``table_mode``,

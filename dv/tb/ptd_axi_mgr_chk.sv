@@ -62,6 +62,7 @@ module ptd_axi_mgr_chk
     logic [63:0]                 harq_stop;
     logic [READ_SLOTS-1:0][63:0] read_start;
     logic [READ_SLOTS-1:0]       read_due;
+    logic [READ_SLOTS-1:0][31:0] read_serial;
     wb_state_t                   wb_state;
     logic [31:0]                 wb_serial;
     logic [63:0]                 wb_next;
@@ -135,6 +136,15 @@ module ptd_axi_mgr_chk
   // Write transfer that failed before its last burst was issued
   bit                                 wr_hold         [IDS];
   int unsigned                        wr_hold_serial  [IDS];
+
+  // Bursts of failed transfers over the run: transfers that failed with
+  // bursts left, bursts accepted after the error that were requested by its
+  // cycle, bursts requested later, and held write transfers
+  int unsigned                        cut_short       [  2];
+  int unsigned                        waiting_bursts  [  2];
+  int unsigned                        later_bursts    [  2];
+  int unsigned                        later_peak;
+  int unsigned                        holds_released;
 
   // Cycle in which the current request valid was first seen
   longint unsigned                    ar_since;
@@ -336,6 +346,16 @@ module ptd_axi_mgr_chk
     if (want > MAX_BEATS) want = MAX_BEATS;
     if (page < want) want = page;
     return want;
+  endfunction
+
+  function automatic bit continues(input int unsigned dir, input int unsigned id,
+                                   input longint unsigned first, input int unsigned beats);
+    foreach (candidates[dir][id][n]) begin
+      buffer_t buffer = candidates[dir][id][n];
+      if (beat_end(buffer.start + buffer.bytes) <= first) continue;
+      if (beats_wanted(first, buffer) == longint'(beats)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic int unsigned outstanding_of(input int unsigned dir, input int unsigned id,
@@ -592,21 +612,39 @@ module ptd_axi_mgr_chk
       return;
     end
 
+    if (open[dir][id] && may_close[dir][id] && addr != next_addr[dir][id]) open[dir][id] = 1'b0;
+
+    // A transfer that may end here goes on only with a burst that fits one of
+    // its longer candidates. Any other burst from the next beat starts a new
+    // transfer, such as the first HARQ read of the next job on the buffer
+    // after a second part that ends in the beat before. These checks come before
+    // the count of bursts after an error, to avoid taking such a burst for a
+    // later burst of a failed transfer.
+    if (open[dir][id] && may_close[dir][id] && !continues(dir, id, first, beats)) begin
+      open[dir][id] = 1'b0;
+    end
+
     // Bursts of one transfer follow each other without another transfer of
     // the ID in between. An error ends the transfer, and at most one burst
     // requested after the error response may still follow.
     if (open[dir][id] && xfer_failed[dir][id]) begin
       if (addr != next_addr[dir][id]) begin
         open[dir][id] = 1'b0;
-      end else if (since > failed_at[dir][id] && late_bursts[dir][id]++ >= 1) begin
-        fail($sformatf(
-             "%s: burst of a transfer requested %0d cycles after its error response",
-             name,
-             since - failed_at[dir][id]
-             ));
+      end else if (since > failed_at[dir][id]) begin
+        late_bursts[dir][id]++;
+        later_bursts[dir]++;
+        if (late_bursts[dir][id] > later_peak) later_peak = late_bursts[dir][id];
+        if (late_bursts[dir][id] > 1) begin
+          fail($sformatf(
+               "%s: burst of a transfer requested %0d cycles after its error response",
+               name,
+               since - failed_at[dir][id]
+               ));
+        end
+      end else begin
+        waiting_bursts[dir]++;
       end
     end
-    if (open[dir][id] && may_close[dir][id] && addr != next_addr[dir][id]) open[dir][id] = 1'b0;
     if (open[dir][id]) begin
       if (addr != next_addr[dir][id]) begin
         fail($sformatf(
@@ -633,6 +671,7 @@ module ptd_axi_mgr_chk
           fail($sformatf("%s: new transfer while bursts of the failed one await responses", name));
         end
         wr_hold[id] = 1'b0;
+        holds_released++;
       end
       serial[dir][id]++;
       open[dir][id] = 1'b1;
@@ -702,6 +741,7 @@ module ptd_axi_mgr_chk
     if (dir == RD && resp != RESP_OKAY) begin
       if (id == RID_INPUT || id == RID_HARQ) pair_error[RID_HARQ] = 1'b1;
       if (id == RID_ENC) pair_error[RID_ENC] = 1'b1;
+      if (id == RID_INPUT || id == RID_HARQ) drop_write_back(id, head.serial);
     end
     if (trace && resp != RESP_OKAY) begin
       note($sformatf(
@@ -712,6 +752,7 @@ module ptd_axi_mgr_chk
       xfer_failed[dir][id] = 1'b1;
       failed_at[dir][id]   = cycle;
       late_bursts[dir][id] = 0;
+      if (open[dir][id]) cut_short[dir]++;
       if (dir == WR && open[dir][id]) begin
         wr_hold[id]        = 1'b1;
         wr_hold_serial[id] = serial[dir][id];
@@ -777,6 +818,7 @@ module ptd_axi_mgr_chk
             )) begin
           owner = n;
           dec_jobs[n].read_due[slot] = 1'b0;
+          dec_jobs[n].read_serial[slot] = serial[RD][id];
         end
       end
       if (owner >= 0) break;
@@ -804,13 +846,31 @@ module ptd_axi_mgr_chk
     end
   endfunction
 
+  // A job whose input or HARQ read failed writes nothing back (section 12),
+  // so reads of later jobs no longer wait for it
+  function automatic void drop_write_back(input int unsigned id, input logic [31:0] failing);
+    foreach (dec_jobs[n]) begin
+      if (dec_jobs[n].wb_state != WB_WAIT) continue;
+      for (int slot = 0; slot < READ_SLOTS; slot++) begin
+        if (!slot_of_id(id, slot) || dec_jobs[n].read_due[slot]) continue;
+        if (dec_jobs[n].read_serial[slot] == failing) dec_jobs[n].wb_state = WB_NONE;
+      end
+      if (dec_jobs[n].wb_state != WB_NONE) continue;
+      for (int w = wb_waits.size() - 1; w >= 0; w--) begin
+        if (wb_waits[w].earlier == dec_jobs[n].number) wb_waits.delete(w);
+      end
+    end
+  endfunction
+
   // The first write-back transfer on a buffer belongs to the oldest job that
-  // has yet to write it back
+  // has yet to write it back. A write-back starts only after the input read of
+  // its job (section 5.4), so a job that has not read its input, such as one
+  // that failed its checks and whose record is still to come, is passed over.
   function automatic void take_wb_burst(input longint unsigned addr, input int unsigned beats,
                                         input bit opened);
     if (opened) begin
       foreach (dec_jobs[n]) begin
-        if (dec_jobs[n].wb_state != WB_WAIT || beat_of(
+        if (dec_jobs[n].wb_state != WB_WAIT || dec_jobs[n].read_due[SLOT_INPUT] || beat_of(
                 dec_jobs[n].harq_start
             ) != beat_of(
                 addr
@@ -977,6 +1037,11 @@ module ptd_axi_mgr_chk
     descriptors     = 0;
     dec_numbers     = 0;
     desc_reads_peak = 0;
+    cut_short       = '{0, 0};
+    waiting_bursts  = '{0, 0};
+    later_bursts    = '{0, 0};
+    later_peak      = 0;
+    holds_released  = 0;
     for (int i = 0; i < IDS; i++) pairs_seen[i] = 0;
     trace = $test$plusargs("axi_trace");
     clear_all();
@@ -1099,6 +1164,20 @@ module ptd_axi_mgr_chk
          desc_reads_peak,
          pairs_seen[RID_HARQ],
          pairs_seen[RID_ENC]
+         ));
+    note($sformatf(
+         "transfers cut short by an error: %0d read, %0d write, %0d held write transfers released",
+         cut_short[RD],
+         cut_short[WR],
+         holds_released
+         ));
+    note($sformatf(
+         "later bursts after error: %0d read, %0d write, at most %0d per transfer, %0d read and %0d write bursts already requested",
+         later_bursts[RD],
+         later_bursts[WR],
+         later_peak,
+         waiting_bursts[RD],
+         waiting_bursts[WR]
          ));
   endtask
 
