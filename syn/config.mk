@@ -132,17 +132,12 @@ endif
 # whose overflow then stalled at 0.15 until it diverged (GPL-0305), so every
 # cell is padded by two sites on each side for global placement only. The
 # core is then shrunk to a wide strip 1.7 um larger than the macro block on
-# each side, because its logic sits in the channels. Its write data reach
-# macro pins with a hold time of 50 ps through one buffer from the ports, and
-# failed hold at WC by 13.1 ps once the virtual clock took the routed tree
-# (188 ps, against 303 ps after clock-tree synthesis), so its repair keeps a
-# margin.
+# each side, because its logic sits in the channels.
 ifeq ($(DESIGN_NAME),ptd_ext_banks_flat)
 export MACRO_PLACEMENT_TCL                = $(PTD_ROOT)/syn/ptd_ext_banks_macros.tcl
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CORE_UTILIZATION                   = 60
 export CORE_ASPECT_RATIO                  = 0.48
-export HOLD_SLACK_MARGIN                  = 30
 endif
 
 # The sets piece at 27 % had a square die of 260 um, and global routing used
