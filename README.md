@@ -198,32 +198,32 @@ tree, port delays or sign-off, and its figures are not sign-off of this
 release.
 
 ```
-release 567f7df
+release c6a33f0
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine           FAIL signoff/ptd_siso_engine/signoff.rpt: nets, latency or slack lines missing
 ptd_perm_net_flat         FAIL signoff/ptd_perm_net_flat/signoff.rpt: nets, latency or slack lines missing
 ptd_ext_sets_flat         FAIL no kept reports
 ptd_siso_array_flat       FAIL no kept reports
 ptd_array_pool            FAIL no kept reports
-ptd_array_rowbuf              7508      7486      7486         0      70.9      67.5     342.7      50.1   aebcd97      0:50       3.4  FAIL tree aebcd97 proven against d666fac, changed since syn/config.mk
+ptd_array_rowbuf              7508      7486      7486         0      70.9      67.5     342.7      50.1   aebcd97      0:50       3.4  pass eq c6a33f0
 ptd_agu_table_flat        FAIL no kept reports
 ptd_job_queue_flat        FAIL no kept reports
-ptd_iter_ctrl_flat           20534     23353     23353         0     201.1      21.9     388.1      12.3   aebcd97      2:59       7.6  FAIL tree aebcd97 proven against a7f2528, changed since syn/config.mk
+ptd_iter_ctrl_flat           20534     23353     23353         0     201.1      21.9     388.1      12.3   aebcd97      2:59       7.6  pass eq c6a33f0
 ptd_llr_store_flat        FAIL no kept reports
-ptd_ext_banks_flat            1162     10522     10522         0       1.5     -13.1     241.3      45.1   06f9f8c      0:19       5.3  FAIL hold WC -13.1 ps; tree 06f9f8c is not the release, changed syn/config.mk, no proof from reset
-ptd_csr_flat                  2795      3186      3186         0     159.6      26.9     326.0       0.0   06f9f8c      0:13       2.5  FAIL tree 06f9f8c is not the release, changed syn/config.mk, no proof from reset
-ptd_output_flat           FAIL signoff/ptd_output_flat/signoff.rpt: nets, latency or slack lines missing
-ptd_agu_body_flat            21337     25681     25681         0      24.0      27.8     130.5      21.0   aebcd97      1:16       8.1  FAIL tree aebcd97 proven against 4064546, changed since syn/config.mk
-ptd_derm_body_flat           19336     25067     25067         0     -24.0      27.7     104.2      19.2   aebcd97      1:00       8.2  FAIL setup WC -24.0 ps; tree aebcd97 proven against 4f6c6a6, changed since syn/config.mk
+ptd_ext_banks_flat            1162     10522     10522         0       1.5     -13.1     241.3      45.1   06f9f8c      0:19       5.3  FAIL hold WC -13.1 ps; tree 06f9f8c is not the release, changed rtl/ptd_derm_expand.sv rtl/ptd_derm_wb.sv, no proof from reset
+ptd_csr_flat                  2795      3186      3186         0     159.6      26.9     326.0       0.0   06f9f8c      0:13       2.5  pass eq c6a33f0
+ptd_output_flat               8776     12206     12206         0       4.8      22.3     122.6       5.2   06f9f8c      0:31       4.5  pass eq c6a33f0
+ptd_agu_body_flat            21337     25681     25681         0      24.0      27.8     130.5      21.0   aebcd97      1:16       8.1  pass eq c6a33f0
+ptd_derm_body_flat           19336     25067     25067         0     -24.0      27.7     104.2      19.2   aebcd97      1:00       8.2  FAIL setup WC -24.0 ps; tree aebcd97 proven against 4f6c6a6, changed since syn/budget/ptd_derm_body_flat.tcl rtl/ptd_derm_expand.sv rtl/ptd_derm_wb.sv
 ptd_derm_bytes_flat       FAIL signoff/ptd_derm_bytes_flat/signoff.rpt: nets, latency or slack lines missing
-ptd_derm_expand_flat         28219     28793     28793         0      -3.2      23.1     421.9      24.4   aebcd97      2:15       8.5  FAIL setup WC -3.2 ps; tree aebcd97 proven against 8db380a, changed since syn/config.mk
-ptd_derm_wb_flat             27156     26849     26849         0     -35.0       9.7     187.6       4.6   aebcd97      2:15       8.7  FAIL setup WC -35.0 ps; tree aebcd97 proven against d666fac, changed since syn/config.mk
-ptd_dma_body_flat            28287     34141     34141         0     114.4      16.4     356.2      23.9   aebcd97      1:22      11.0  FAIL tree aebcd97 proven against f5fa193, changed since syn/config.mk
+ptd_derm_expand_flat         28219     28793     28793         0      -3.2      23.1     421.9      24.4   aebcd97      2:15       8.5  FAIL setup WC -3.2 ps; tree aebcd97 proven against 8db380a, changed since syn/budget/ptd_derm_expand_flat.tcl rtl/ptd_derm_expand.sv rtl/ptd_derm_wb.sv
+ptd_derm_wb_flat             27156     26849     26849         0     -35.0       9.7     187.6       4.6   aebcd97      2:15       8.7  FAIL setup WC -35.0 ps; tree aebcd97 proven against d666fac, changed since rtl/ptd_derm_expand.sv rtl/ptd_derm_wb.sv
+ptd_dma_body_flat            28287     34141     34141         0     114.4      16.4     356.2      23.9   aebcd97      1:22      11.0  pass eq c6a33f0
 ptd_dma_rd_clients_flat   FAIL signoff/ptd_dma_rd_clients_flat/signoff.rpt: nets, latency or slack lines missing
-ptd_dma_wr_clients_flat      18080     23776     23776         0      99.2      23.5     256.5      13.6   aebcd97      1:42       8.1  FAIL tree aebcd97 proven against d666fac, changed since syn/config.mk
+ptd_dma_wr_clients_flat      18080     23776     23776         0      99.2      23.5     256.5      13.6   aebcd97      1:42       8.1  pass eq c6a33f0
 ptd_encoder_body_flat     FAIL signoff/ptd_encoder_body_flat/signoff.rpt: nets, latency or slack lines missing
-ptd_enc_core_flat            17673     20103     20103         0      75.7      10.0     283.5      12.5   aebcd97      1:00       6.5  FAIL tree aebcd97 proven against f5fa193, changed since syn/config.mk
-ptd_enc_seen                 24977     20928     20928         0     109.5      66.6     353.8      35.5   aebcd97      1:32       8.4  FAIL tree aebcd97 proven against f5fa193, changed since syn/config.mk
+ptd_enc_core_flat            17673     20103     20103         0      75.7      10.0     283.5      12.5   aebcd97      1:00       6.5  pass eq c6a33f0
+ptd_enc_seen                 24977     20928     20928         0     109.5      66.6     353.8      35.5   aebcd97      1:32       8.4  pass eq c6a33f0
 ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, latency or slack lines missing
 ```
 
