@@ -198,7 +198,7 @@ tree, port delays or sign-off, and its figures are not sign-off of this
 release.
 
 ```
-release c6a33f0
+release f7ed4a9
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine           FAIL signoff/ptd_siso_engine/signoff.rpt: nets, latency or slack lines missing
 ptd_perm_net_flat         FAIL signoff/ptd_perm_net_flat/signoff.rpt: nets, latency or slack lines missing
@@ -214,7 +214,7 @@ ptd_ext_banks_flat            1162     10522     10522         0       1.5     -
 ptd_csr_flat                  2795      3186      3186         0     159.6      26.9     326.0       0.0   06f9f8c      0:13       2.5  pass eq c6a33f0
 ptd_output_flat               8776     12206     12206         0       4.8      22.3     122.6       5.2   06f9f8c      0:31       4.5  pass eq c6a33f0
 ptd_agu_body_flat            21337     25681     25681         0      24.0      27.8     130.5      21.0   aebcd97      1:16       8.1  pass eq c6a33f0
-ptd_derm_body_flat           19336     25067     25067         0     -24.0      27.7     104.2      19.2   aebcd97      1:00       8.2  FAIL setup WC -24.0 ps; tree aebcd97 proven against 4f6c6a6, changed since syn/budget/ptd_derm_body_flat.tcl rtl/ptd_derm_expand.sv rtl/ptd_derm_wb.sv
+ptd_derm_body_flat           19223     24448     24448         0       2.9      15.3     128.1      20.6   3972cfe      0:55       8.2  pass eq f7ed4a9
 ptd_derm_bytes_flat       FAIL signoff/ptd_derm_bytes_flat/signoff.rpt: nets, latency or slack lines missing
 ptd_derm_expand_flat         28219     28793     28793         0      -3.2      23.1     421.9      24.4   aebcd97      2:15       8.5  FAIL setup WC -3.2 ps; tree aebcd97 proven against 8db380a, changed since syn/budget/ptd_derm_expand_flat.tcl rtl/ptd_derm_expand.sv rtl/ptd_derm_wb.sv
 ptd_derm_wb_flat             27156     26849     26849         0     -35.0       9.7     187.6       4.6   aebcd97      2:15       8.7  FAIL setup WC -35.0 ps; tree aebcd97 proven against d666fac, changed since rtl/ptd_derm_expand.sv rtl/ptd_derm_wb.sv
@@ -303,11 +303,12 @@ ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, la
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
 * Layout sign-off at WC and BC under the port budgets is missing for most
-  pieces (table in the Layout section). Nine pieces pass on this release
+  pieces (table in the Layout section). Ten pieces pass on this release
   under the sign-off of every path group: the CSR, the output writer, the
   iteration control, the default-build AGU without its table RAM, one
-  channel row buffer, the DMA body and write clients, and the encoder core
-  and seen map. The extrinsic sub-banks fail after two attempts. Without a
+  channel row buffer, the derm body (setup +2.9 ps at WC, after its `r_done`
+  path got 0.20 of the period), the DMA body and write clients, and the
+  encoder core and seen map. The extrinsic sub-banks fail after two attempts. Without a
   hold margin (kept, tree 06f9f8c) they meet setup at WC by 1.5 ps and fail
   hold at WC by 13.1 ps on write data inputs that reach the 50 ps hold time
   of the macro pins through one buffer. With a hold margin of 30 ps (`make
@@ -317,12 +318,11 @@ ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, la
   engine, the permutation network, the job queue, the table RAM, the channel store, the extrinsic
   output sets, the DMA read clients, the encoder body and output, the
   derm byte window, the boundary-metric pool and the rest of the array have
-  not been laid out under these budgets. The derm body, expansion and
-  write-back fail setup at WC (-24.0, -3.2 and -35.0 ps), and all three have
+  not been laid out under these budgets. The derm expansion and write-back
+  fail setup at WC (-3.2 and -35.0 ps) on layouts of aebcd97, and both have
   fixes on this release that are not laid out: the expansion takes its
-  punctured lanes and `r_done` from flops, so the body's `r_done` path has
-  0.20 of the period, and the write-back drives its write data port from
-  registers. The rest of the array has 6,009 ports on about 3,200 um2 of
+  punctured lanes and `r_done` from flops, and the write-back drives its
+  write data port from registers. The rest of the array has 6,009 ports on about 3,200 um2 of
   cells, so its pin placement is the main risk of its layout.
   `syn/cut.tcl` used to drop the reset port of every cut sub-unit, so the
   engines' reset gate (`ARRAY_CLEAR`) had no load in the array piece. A cut
@@ -336,7 +336,8 @@ ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, la
   sub-banks fail by 13.1 ps. Several passing pieces keep less than 15 ps of
   hold (the CSR 0.0 ps on a pass-through port, the output writer 5.2 ps,
   the encoder core 10.0 ps, the iteration control 12.3 ps, the DMA write
-  clients 13.6 ps). The flow does not yet take the virtual clock from the
+  clients 13.6 ps), and the output writer and the derm body less than 5 ps
+  of setup at WC (4.8 and 2.9 ps). The flow does not yet take the virtual clock from the
   routed tree before its last repair.
 * Synthesis under the port budgets found boundaries that did not add up.
   The HARQ write-back drove its data valid from the sum of Ncb and the bytes
