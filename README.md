@@ -74,15 +74,14 @@ The design and its verification are described in the documents below.
 
 The test command is `make -j4 ci`. `.ci/run` installs the missing Debian
 tools and NumPy, fails if slang, SymbiYosys, eqy or the Verible formatter is
-missing, and then runs the test command. On a clean clone of commit d666fac
-with an empty HOME, `.ci/run` passed in 4,014 s on an 8-core, 24 GB machine
-beside layout runs, above the half hour that CI aims at. 275 of the 278
-top-level runs pass, and the three listed failures fail with their text. Line
-coverage was 948 of 963 (98.44 %), branch coverage 1,742 of 1,762
-(98.86 %), 89 of 89 cover points, and `make mutants` closed all 46 rows in
-958 s at four jobs. Later commits have not run under `.ci/run`. Besides
-layout reports and documents, they add job-queue bench tests, formal
-proofs, top-level runs and rules of the manager checker.
+missing, and then runs the test command. On a clean clone of commit c6a33f0
+with an empty HOME, `.ci/run` passed in 4,809 s on an 8-core, 24 GB machine
+beside a layout run, above the half hour that CI aims at. 295 of the 296
+top-level runs pass, and the one listed failure fails with its text. Line
+coverage was 951 of 966 (98.45 %), branch coverage 1,758 of 1,778
+(98.88 %), 89 of 89 cover points, and `make mutants` closed all 46 rows in
+1,055 s at four jobs. Later commits change only kept layout reports and
+documents.
 
 The targets of `make ci` are listed below.
 
@@ -142,7 +141,7 @@ section number without a document refers to the interface specification.
 | Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
 | Descriptors CONS runs ahead of the records of its ring behind a full completion ring of 4 entries, decode and encode ring | 23 and 43 on the default build, 24 and 18 on the build without options | at most 25 and 44, 20 for the encode ring without the encoder (section 4.3) | `make test-top` (`cpl_full_cons*`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
-| Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit 672aa69 with 260 top-level runs | 98.23 % of lines (942 of 959 points), 98.79 % of branches (1,709 of 1,730), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
+| Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit c6a33f0 with 296 top-level runs | 98.45 % of lines (951 of 966 points), 98.88 % of branches (1,758 of 1,778), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 32 invariants) on rings of 2 (32 s, 9 s alone) and on rings of 2 and 4 (52 s, 13 s alone) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2 with the completion writer's jobs-ahead input free; bounded depth 25 on rings of 4 with it held high, as in a long stream | proof | `make formal` |
