@@ -167,11 +167,22 @@ def judge_tree(piece, tree, release, equiv_path):
     return f"eq {proof[:7]}", None
 
 
-# The sign-off script that wrote signoff.rpt must be the release's own
+# Words of a Tcl script without its comment lines
+def script_tokens(tree, path):
+    result = git("show", f"{tree}:{path}")
+    if result.returncode:
+        raise ValueError(f"no {path} in {tree}")
+    lines = (line for line in result.stdout.splitlines() if not line.lstrip().startswith("#"))
+    return " ".join(lines).split()
+
+
+# The sign-off script that wrote signoff.rpt must be the release's own, up to
+# comments and white space
 def judge_script(judge, release):
     if judge.endswith("-modified"):
         return f"judged by a sign-off script of no commit ({judge})"
-    if changed_files(commit_of(judge), release, ["syn/signoff.tcl"]):
+    script = "syn/signoff.tcl"
+    if script_tokens(commit_of(judge), script) != script_tokens(release, script):
         return f"judged by the sign-off script of {judge}, changed since"
     return None
 

@@ -19,7 +19,7 @@ set_propagated_clock [all_clocks]
 # The virtual clock of the port delays takes the midpoint of the mean clock
 # arrival at WC and BC, as in syn/cts_latency.tcl, but of the routed tree.
 # The tree of clock-tree synthesis is an estimate, and the routed trees came
-# out 40 to 60 ps earlier at both corners.
+# out 40 to 120 ps earlier at both corners.
 set late  0.0
 set early 0.0
 set sinks 0
