@@ -79,6 +79,14 @@ module ptd_axi_mem_bfm
     logic [63:0]     when;
   } ar_log_t;
 
+  // Write beat kept back until the response of its burst
+  typedef struct packed {
+    logic [31:0]       order;
+    logic [63:0]       addr;
+    line_t             data;
+    logic [STRB_W-1:0] strb;
+  } held_t;
+
   // Cycle of the address, cycle of the response and size of each write
   // burst, in order per ID
   typedef struct packed {
@@ -105,7 +113,9 @@ module ptd_axi_mem_bfm
   int unsigned                                 stall_permille;
   int unsigned                                 stall_max;
   bit                                          aw_wait_w;
+  bit                                          w_wait_aw;
   int unsigned                                 aw_wait_max;
+  bit                                          commit_at_b;
 
   // Address ready held low for a number of cycles after the handshake of
   // the n-th burst of one ID, counted over the run
@@ -156,6 +166,11 @@ module ptd_axi_mem_bfm
   int unsigned                                 aw_waited;
   bit                                          aw_any_error;
   logic            [                      1:0] aw_error_resp;
+  held_t                                       held             [  $];
+  int unsigned                                 w_waited;
+  int unsigned                                 w_waits;
+  int unsigned                                 held_bursts;
+  int unsigned                                 held_dropped;
 
   bit                                          r_active;
   int unsigned                                 r_id;
@@ -248,6 +263,8 @@ module ptd_axi_mem_bfm
     aw_waited      = 0;
     aw_any_error   = 1'b0;
     aw_error_resp  = RESP_OKAY;
+    held.delete();
+    w_waited       = 0;
     r_active       = 1'b0;
     r_id           = 0;
     rd_outstanding = 0;
@@ -286,6 +303,14 @@ module ptd_axi_mem_bfm
          interleaved,
          stalls
          ));
+    if (w_wait_aw) note($sformatf("AXI memory: %0d W bursts waited for their address", w_waits));
+    if (commit_at_b) begin
+      note($sformatf(
+           "AXI memory: %0d write bursts written at their response, %0d failed ones dropped",
+           held_bursts,
+           held_dropped
+           ));
+    end
   endfunction
 
   // Names a requested fault that never happened, so the run cannot pass
@@ -300,6 +325,8 @@ module ptd_axi_mem_bfm
     if (err_rd_nth != 0 && reads == 0) return "the injected read error never happened";
     if (err_wr_nth != 0 && writes == 0) return "the injected write error never happened";
     if (interleave_asked && interleaved == 0) return "read data was never interleaved";
+    if (w_wait_aw && w_waits == 0) return "no W burst ever waited for its address";
+    if (commit_at_b && held_bursts == 0) return "no write burst was held until its response";
     return "";
   endfunction
 
@@ -326,7 +353,12 @@ module ptd_axi_mem_bfm
     stall_permille   = 5;
     stall_max        = 64;
     aw_wait_w        = $test$plusargs("axi_aw_wait_w");
+    w_wait_aw        = $test$plusargs("axi_w_wait_aw");
     aw_wait_max      = 20_000;
+    commit_at_b      = $test$plusargs("axi_commit_at_b");
+    w_waits          = 0;
+    held_bursts      = 0;
+    held_dropped     = 0;
     ar_pause_id      = -1;
     ar_pause_after   = 0;
     ar_pause_cycles  = 0;
@@ -597,7 +629,11 @@ module ptd_axi_mem_bfm
       end
 
       // Data is applied only to bursts that succeed
-      if (!aw_any_error) mem.write_line(first, beat.data, beat.strb);
+      if (!aw_any_error && commit_at_b) begin
+        held.push_back('{burst.order, first, beat.data, beat.strb});
+      end else if (!aw_any_error) begin
+        mem.write_line(first, beat.data, beat.strb);
+      end
       wr_beats[burst.id]++;
       aw_beats_taken++;
 
@@ -611,6 +647,22 @@ module ptd_axi_mem_bfm
         aw_error_resp  = RESP_OKAY;
       end
     end
+  endfunction
+
+  // Writes the held beats of a burst once its response is taken, or drops
+  // them after an error. Bursts of different IDs thus land in the order of
+  // their responses, not of their data.
+  function automatic void commit_burst(input logic [31:0] order, input logic [1:0] resp);
+    bit found = 1'b0;
+    for (int n = 0; n < held.size(); n++) begin
+      if (held[n].order != order) continue;
+      if (resp == RESP_OKAY) mem.write_line(held[n].addr, held[n].data, held[n].strb);
+      found = 1'b1;
+      held.delete(n);
+      n--;
+    end
+    if (found && resp == RESP_OKAY) held_bursts++;
+    if (found && resp != RESP_OKAY) held_dropped++;
   endfunction
 
   initial begin
@@ -688,6 +740,7 @@ module ptd_axi_mem_bfm
         last_b_resp[bid]  = bresp;
         b_log[bid].push_back('{asked: b_queue[bid][0].asked, when: cycle,
                              beats: b_queue[bid][0].beats});
+        if (commit_at_b) commit_burst(b_queue[bid][0].order, bresp);
         void'(b_queue[bid].pop_front());
         wr_outstanding--;
       end
@@ -722,7 +775,31 @@ module ptd_axi_mem_bfm
       end else begin
         awready <= channel_go(aw_stall, ready_pct);
       end
-      wready <= channel_go(w_stall, w_ready_pct);
+
+      // Write data after its address. Together with the address waiting for
+      // data, a W burst waits only for AWVALID of its address, because each
+      // side waiting for the other's handshake would never end.
+      if (w_wait_aw) begin
+        bit address_seen;
+        address_seen = w_burst_beat != 0 || aw_accepted > w_started ||
+            (aw_wait_w && awvalid && aw_accepted == w_started);
+        if (wvalid && !address_seen) begin
+          if (w_waited == 0) w_waits++;
+          w_waited++;
+        end else begin
+          w_waited = 0;
+        end
+        if (w_waited > aw_wait_max) begin
+          fail($sformatf(
+               "W burst %0d waited %0d cycles with WREADY low and no AW of its burst",
+               w_started,
+               aw_wait_max
+               ));
+        end
+        wready <= address_seen && channel_go(w_stall, w_ready_pct);
+      end else begin
+        wready <= channel_go(w_stall, w_ready_pct);
+      end
     end
   end
 
