@@ -30,6 +30,7 @@ module ptd_axi_mgr_chk
   localparam int unsigned DESC_READS = 4;
   localparam int unsigned DESC_READ_BEATS = 8 * DESC_BEATS;
   localparam int unsigned WRITE_RECORDS = 8;
+  localparam int unsigned W_LEAD = 2;
 
   localparam int unsigned READ_SLOTS = 4;
   localparam int unsigned SLOT_INPUT = 0;
@@ -117,6 +118,12 @@ module ptd_axi_mgr_chk
   issued_t                            issued          [  2] [IDS] [$];
   wburst_t                            aw_queue        [  $];
   wbeat_t                             w_queue         [  $];
+
+  // W bursts begun and addresses accepted, for the lead of W over AW
+  int unsigned                        w_begun;
+  int unsigned                        aw_taken;
+  bit                                 w_first;
+  int unsigned                        w_lead_peak;
   dec_job_t                           dec_jobs        [  $];
   wb_wait_t                           wb_waits        [  $];
   int unsigned                        dec_numbers;
@@ -395,6 +402,9 @@ module ptd_axi_mgr_chk
     end
     aw_queue.delete();
     w_queue.delete();
+    w_begun  = 0;
+    aw_taken = 0;
+    w_first  = 1'b1;
     dec_jobs.delete();
     wb_waits.delete();
     w_beat     = 0;
@@ -1026,6 +1036,23 @@ module ptd_axi_mgr_chk
     end
   endfunction
 
+  // A W burst leads its address from the first cycle its first beat is
+  // offered until its AW handshake. The handshake cycle is not counted.
+  function automatic void check_w_lead();
+    int unsigned leading;
+    if (req.awvalid && rsp.awready) aw_taken++;
+    leading = w_begun + ((req.wvalid && w_first) ? 1 : 0);
+    leading = leading > aw_taken ? leading - aw_taken : 0;
+    if (leading > w_lead_peak) w_lead_peak = leading;
+    if (leading > W_LEAD) begin
+      fail($sformatf("%0d W bursts ahead of their AW, at most %0d", leading, W_LEAD));
+    end
+    if (req.wvalid && rsp.wready) begin
+      if (w_first) w_begun++;
+      w_first = req.wlast;
+    end
+  endfunction
+
   // ===========================================================================
   // Monitor
   // ===========================================================================
@@ -1043,6 +1070,7 @@ module ptd_axi_mgr_chk
     later_peak      = 0;
     holds_released  = 0;
     for (int i = 0; i < IDS; i++) pairs_seen[i] = 0;
+    w_lead_peak = 0;
     trace = $test$plusargs("axi_trace");
     clear_all();
     forever begin
@@ -1105,6 +1133,7 @@ module ptd_axi_mgr_chk
 
       if (req.wvalid && rsp.wready) w_queue.push_back('{req.wstrb, req.wlast, req.wdata});
       take_write_beats();
+      check_w_lead();
     end
   end
 
@@ -1159,6 +1188,7 @@ module ptd_axi_mgr_chk
          transfers[WR],
          descriptors
          ));
+    note($sformatf("W bursts ahead of their address: at most %0d", w_lead_peak));
     note($sformatf(
          "descriptor reads in flight: at most %0d, read pairs in order: %0d HARQ, %0d table",
          desc_reads_peak,
