@@ -76,6 +76,10 @@ Memory model         WLAST on the last beat of each burst, no strobe below the
 Memory model         With ``+axi_aw_wait_w``, AWREADY only after a W beat of
                      the burst is seen, and no address left waiting for one
                      for 20,000 cycles
+Memory model         With ``+axi_w_wait_aw``, WREADY only after the AW
+                     handshake of the burst (with ``+axi_aw_wait_w`` also
+                     while its AWVALID is seen), and no W beat left waiting
+                     for its address for 20,000 cycles
 Manager checker      Each burst on a client ID of the build
 Manager checker      Each data transfer starts a buffer of a descriptor read
                      on the port and is split only at the 32-beat limit or a
@@ -100,6 +104,9 @@ Manager checker      No input, HARQ or table read of a decode job requested
 Manager checker      W beats, also ahead of their address, taken by the
                      accepted addresses in order, with WLAST on the last beat
                      of each
+Manager checker      At most two W bursts ahead of their address, each from
+                     the first cycle its first beat is offered until its AW
+                     handshake
 Manager checker      At most four descriptor reads in flight, each from its AR
                      handshake to its last R beat
 Manager checker      The first part of a split HARQ read (from HARQ_ADDR + P)
@@ -288,6 +295,37 @@ Runs                                Section  Rule and check
                                              K = 40 job completes OK with the model's bytes.
 ``aw_wait_w_mix`` and               2.1      The same memory under ``stream_mix`` and under
 ``aw_wait_w_throughput``                     ``throughput`` with its rate target.
+``w_wait_aw_k40`` and               2.4      A memory that takes the W beats of a burst only
+``w_wait_aw_k40_min``                        after its AW handshake. One K = 40 job completes
+                                             OK with the model's bytes.
+``w_wait_aw_both_k40`` and          2.4      The same memory with AWREADY also held until a W
+``w_wait_aw_both_k40_min``                   beat of the burst is offered, so that each
+                                             channel waits for the valid of the other.
+``w_wait_aw_mix``,                  2.4      Data after address under ``stream_mix``,
+``w_wait_aw_both_mix``,                      ``encode_mix`` and ``stream_mix_min``, the second
+``w_wait_aw_enc`` and                        run with both waits. The run fails when no W
+``w_wait_aw_mix_min``                        burst ever waited for its address.
+``commit_at_b_mix``,                4.4      A memory that writes the beats of a burst only at
+``commit_at_b_enc`` and                      its B handshake, and drops them after an error,
+``commit_at_b_mix_min``                      so that reads before the response return the old
+                                             bytes and writes of different IDs land in the
+                                             order of their responses. Every record and
+                                             checked buffer must match the model.
+``commit_at_b_overlap``,            4.4      The same memory under overlapping output buffers
+``commit_at_b_overlap_min``,                 (``out_overlap``), HARQ chains (``harq_chain``)
+``commit_at_b_harq_chain`` and               and hard decisions inside the HARQ buffer of
+``commit_at_b_harq_out``                     their job (``harq_out_order``), where a write
+                                             requested before the response of the write it
+                                             must follow leaves the wrong bytes.
+``commit_at_b_faults`` and          12       The same memory under ``stream_faults`` and
+``commit_at_b_wb_err``                       ``dma_err_harq_wb``, where failed write bursts
+                                             leave no byte behind.
+``next_cycle_mix``,                 2.4      Every ready high, every R beat and B response
+``next_cycle_mix_min``,                      offered in the cycle after the handshake that
+``next_cycle_aw_wait_mix``,                  allows it and no gaps, under ``stream_mix``
+``next_cycle_enc`` and                       (also with ``+axi_aw_wait_w``, so that B follows
+``next_cycle_harq_chain``                    the AW handshake by one cycle),
+                                             ``stream_enc_faults`` and ``harq_chain``.
 ``cpl_after_data`` and              11, 12   Forty-eight random decode and encode jobs run
 ``cpl_after_data_min``                       with write responses after 1 to 500 cycles. Every
                                              record write is requested after the write
@@ -1337,6 +1375,8 @@ Reads have no side effects                     2.3      ``cpl_write_error`` (CPL
 One read and one write at a time               2.3      ``axil_early_*`` runs (section 1.2), ``ptd_axil_chk``
 Burst form, 8 read and 8 write bursts          2.4      Memory model, every run
 outstanding, cache and prot
+At most two W bursts ahead of their AW         2.4      Manager checker, every run (``w_wait_aw_*`` and
+                                                        ``aw_wait_w_*`` hold one side back)
 Bytes outside a buffer never written, split    2.4      Manager checker, every run
 only at 32 beats or 4 KiB, transfer order
 per ID and address order within a transfer
