@@ -471,6 +471,50 @@ Runs                                Section  Rule and check
                                              run in table mode, then by a QPP job with F2 = 10.
                                              Every output and record matches the model. The
                                              build without options has no encoder.
+``seq_qpp_gaps`` and                4.4      Decode QPP jobs at K = 40, each with coefficients
+``seq_qpp_gaps_min``                12       other than the one before, behind gaps of 15 to
+                                             129 jobs: table jobs, field errors, bad tables,
+                                             failed input reads and HARQ write-backs of QPP
+                                             jobs of other coefficients, and encode jobs. The
+                                             build without options fills the gaps with field
+                                             errors, UNSUPPORTED jobs and failed input reads.
+``seq_dec_params`` and              4.4      Runs of 16 to 64 equal decode jobs, each followed
+``seq_dec_params_min``                       by a job that changes one parameter: E and K0,
+                                             the mask, K, WINDOWS, the code, the iteration
+                                             limits, the CRC and stability stops, the shifts,
+                                             SCALE, soft output, table mode and HARQ store or
+                                             combine.
+``seq_dec_geometry`` and            4.4      300 decode jobs whose K (40 to 6,144), WINDOWS,
+``seq_dec_geometry_min``                     code, coefficients, E, K0 and stops change at
+                                             every job, behind slow writes, so the output
+                                             stage lags.
+``seq_table_slots``                 12       Table decode jobs, each with its own random
+                                             table, behind gaps of 0 to 64 bad tables, failed
+                                             table, input and HARQ transfers, QPP jobs and
+                                             field errors.
+``seq_harq_gaps``                   4.4      A HARQ store and a combine on the same buffer
+                                    12       with 0 to 64 jobs between them: jobs without
+                                             HARQ, on other buffers, with failed HARQ reads,
+                                             write-backs or input reads, and field errors.
+``seq_enc_params``                  11       The encode runs of ``seq_dec_params`` (E, K0,
+                                             mask, K, coefficients at one K, code, table
+                                             mode), failed reads and writes of QPP jobs, K =
+                                             6,144 between small jobs and a decode job after
+                                             every eighth.
+``seq_enc_tables``                  11       Table encode jobs behind gaps of 0 to 64 failed
+                                    12       input, table and output transfers, bad tables and
+                                             QPP jobs.
+``seq_enc_geometry``                11       400 encode jobs whose K, code, coefficients, E,
+                                             K0 and mask change at every job, with decode jobs
+                                             between them.
+``seq_ring_wraps`` and              4.1      Decode, encode and completion rings of 4, 8 and 8
+``seq_ring_wraps_min``                       slots (8, 4 and 4 without options) and drains
+                                             after 3 and 7 jobs (5 and 3), so the rings wrap
+                                             at different times. Each slot keeps a descriptor
+                                             of its own kind.
+The same runs with ``_wslow``                Write responses after 1,000 to 3,000 cycles, or
+or ``_rslow`` appended                       reads after 600 to 1,500 cycles with interleaved
+                                             data.
 ``enc_place_k128``,                 11       Encode streams of 64 QPP jobs at K = 128, 96, 104
 ``enc_place_k96``,                           and 504 (E = 480, 480, 520 and 531) with every
 ``enc_place_k104`` and                       buffer in a 64 KiB region of its own, timed as
