@@ -471,13 +471,14 @@ Runs                                Section  Rule and check
                                              run in table mode, then by a QPP job with F2 = 10.
                                              Every output and record matches the model. The
                                              build without options has no encoder.
-``seq_qpp_gaps`` and                4.4      Decode QPP jobs at K = 40, each with coefficients
-``seq_qpp_gaps_min``                12       other than the one before, behind gaps of 15 to
-                                             129 jobs: table jobs, field errors, bad tables,
-                                             failed input reads and HARQ write-backs of QPP
-                                             jobs of other coefficients, and encode jobs. The
-                                             build without options fills the gaps with field
-                                             errors, UNSUPPORTED jobs and failed input reads.
+``seq_qpp_gaps`` and                4.4      Decode QPP jobs at K = 40, each with
+``seq_qpp_gaps_min``                12       coefficients, E, K0, mask and code other than the
+                                             one before, behind gaps of 15 to 129 jobs: table
+                                             jobs, field errors, bad tables, failed input
+                                             reads and HARQ write-backs of QPP jobs of other
+                                             coefficients and rate, and encode jobs. The build
+                                             without options fills the gaps with field errors,
+                                             UNSUPPORTED jobs and failed input reads.
 ``seq_dec_params`` and              4.4      Runs of 16 to 64 equal decode jobs, each followed
 ``seq_dec_params_min``                       by a job that changes one parameter: E and K0,
                                              the mask, K, WINDOWS, the code, the iteration
@@ -488,10 +489,10 @@ Runs                                Section  Rule and check
 ``seq_dec_geometry_min``                     code, coefficients, E, K0 and stops change at
                                              every job, behind slow writes, so the output
                                              stage lags.
-``seq_table_slots``                 12       Table decode jobs, each with its own random
-                                             table, behind gaps of 0 to 64 bad tables, failed
-                                             table, input and HARQ transfers, QPP jobs and
-                                             field errors.
+``seq_table_slots``                 12       Table decode jobs, each with its own random table
+                                             and a rate other than the one before, behind gaps
+                                             of 0 to 64 bad tables, failed table, input and
+                                             HARQ transfers, QPP jobs and field errors.
 ``seq_harq_gaps``                   4.4      A HARQ store and a combine on the same buffer
                                     12       with 0 to 64 jobs between them: jobs without
                                              HARQ, on other buffers, with failed HARQ reads,
@@ -501,9 +502,23 @@ Runs                                Section  Rule and check
                                              mode), failed reads and writes of QPP jobs, K =
                                              6,144 between small jobs and a decode job after
                                              every eighth.
-``seq_enc_tables``                  11       Table encode jobs behind gaps of 0 to 64 failed
-                                    12       input, table and output transfers, bad tables and
-                                             QPP jobs.
+``seq_enc_tables``                  11       The same on the encode ring, with failed input,
+                                    12       table and output transfers, bad tables and QPP
+                                             jobs in the gaps.
+``seq_table_sizes``                 8.6      128 table jobs, two decode and two encode jobs in
+                                    12       turn, whose K changes at every job of a ring
+                                             between 40 and 6,144, with good tables, repeated
+                                             entries, entries of K or more or with bit 15 set,
+                                             and failed table reads on the first, a middle or
+                                             the last beat.
+``seq_harq_copy``                   4.4      48 HARQ jobs at K = 40 to 6,144, each the first
+                                    12       after a drain, so the loader fills both
+                                             channel-store halves, followed by up to three
+                                             short jobs. Every fifth fails its write-back.
+``seq_long_runs``                   4.4      Runs of 127 to 256 equal decode or encode jobs,
+                                    11       each followed by a job of other coefficients, E,
+                                             K0 and mask, then both rings at once, changing
+                                             every 128 decode and every 64 encode jobs.
 ``seq_enc_geometry``                11       400 encode jobs whose K, code, coefficients, E,
                                              K0 and mask change at every job, with decode jobs
                                              between them.
