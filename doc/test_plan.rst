@@ -527,6 +527,15 @@ Runs                                Section  Rule and check
                                              after 3 and 7 jobs (5 and 3), so the rings wrap
                                              at different times. Each slot keeps a descriptor
                                              of its own kind.
+``seq_fetch_gaps``,                 4.2      QPP jobs of a new coefficient pair and rate
+``seq_fetch_gaps_once`` and                  behind 1 to 64 descriptors whose read fails on
+``seq_fetch_gaps_min``                       one beat or on all four, on both rings in turn
+                                             (the decode ring without options). The ``_once``
+                                             run writes each producer index once.
+``seq_draw_0003`` and               4.4      542 and 596 jobs in blocks of 1 to 65 equal jobs,
+``seq_draw_0022``                   12       drawn from six decode and six encode job kinds
+                                             that change between blocks (any K, code, rate,
+                                             mode, stop, HARQ buffer and failure).
 The same runs with ``_wslow``                Write responses after 1,000 to 3,000 cycles, or
 or ``_rslow`` appended                       reads after 600 to 1,500 cycles with interleaved
                                              data.
