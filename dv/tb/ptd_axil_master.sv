@@ -75,6 +75,12 @@ module ptd_axil_master
   bit                     write_busy;
   bit                     read_busy;
 
+  // Channels held back by a test until the next reset
+  bit                     hold_aw;
+  bit                     hold_w;
+  bit                     hold_b;
+  bit                     hold_r;
+
   initial begin
     max_gap      = 3;
     no_gap       = 1'b0;
@@ -88,6 +94,10 @@ module ptd_axil_master
     reads_done   = 0;
     write_busy   = 1'b0;
     read_busy    = 1'b0;
+    hold_aw      = 1'b0;
+    hold_w       = 1'b0;
+    hold_b       = 1'b0;
+    hold_r       = 1'b0;
     early        = $test$plusargs("axil_early");
     max_stall    = 16;
     void'($value$plusargs("axil_gap=%d", max_gap));
@@ -103,6 +113,14 @@ module ptd_axil_master
     araddr  <= '0;
     arprot  <= '0;
     rready  <= 1'b0;
+  end
+
+  // A reset releases every held channel
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) {hold_aw, hold_w, hold_b, hold_r} = '0;
+    end
   end
 
   function automatic int unsigned gap();
@@ -152,6 +170,7 @@ module ptd_axil_master
   // ===========================================================================
   task automatic send_address(input logic [11:0] addr, input int unsigned delay);
     repeat (delay) @(posedge clk);
+    while (hold_aw && rst_n) @(posedge clk);
     awvalid <= 1'b1;
     awaddr  <= addr;
     awprot  <= 3'($urandom);
@@ -170,6 +189,7 @@ module ptd_axil_master
   task automatic send_data(input logic [31:0] data, input logic [3:0] strb,
                            input int unsigned delay);
     repeat (delay) @(posedge clk);
+    while (hold_w && rst_n) @(posedge clk);
     wvalid <= 1'b1;
     wdata  <= data;
     wstrb  <= strb;
@@ -208,6 +228,7 @@ module ptd_axil_master
       if (aw_done && w_done) begin
         accept_cycle = cycle;
         repeat (gap()) @(posedge clk);
+        while (hold_b && rst_n) @(posedge clk);
         bready <= 1'b1;
         for (int i = 0; i < TIMEOUT; i++) begin
           @(posedge clk);
@@ -265,6 +286,7 @@ module ptd_axil_master
 
       if (ar_done) begin
         repeat (gap()) @(posedge clk);
+        while (hold_r && rst_n) @(posedge clk);
         rready <= 1'b1;
         for (int i = 0; i < TIMEOUT; i++) begin
           @(posedge clk);

@@ -451,6 +451,168 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // Write rules of the register section
+  // ===========================================================================
+  task automatic expect_indexes(input int ring, input logic [31:0] prod, input logic [31:0] cons,
+                                input string what);
+    expect_reg(ring_reg(ring, OFS_PROD), prod, {what, ", PROD"});
+    expect_reg(ring_reg(ring, OFS_CONS), cons, {what, ", CONS"});
+  endtask
+
+  task automatic expect_cpl_indexes(input logic [31:0] prod, input logic [31:0] cons,
+                                    input string what);
+    expect_reg(R_CPL_PROD, prod, {what, ", CPL_PROD"});
+    expect_reg(R_CPL_CONS, cons, {what, ", CPL_CONS"});
+  endtask
+
+  task automatic write_none(input logic [11:0] offset);
+    logic [1:0] resp;
+    u_axil.write(offset, $urandom, 4'b0000, resp);
+    if (resp !== RESP_OKAY) fail($sformatf("write without strobes to %03h gave %s", offset,
+                                           resp_name(resp)));
+  endtask
+
+  task automatic test_reg_rules();
+    logic [31:0] model[$];
+    logic [31:0] data;
+    logic [31:0] merged;
+    logic [ 3:0] strb;
+    logic [ 1:0] resp;
+    logic [ 1:0] low;
+    int          pick;
+
+    // Address bits 1:0
+    u_axil.write(12'h08D, 32'h0000_5A00, 4'b0010, resp);
+    if (resp !== RESP_OKAY) fail($sformatf("write at 08D gave %s", resp_name(resp)));
+    expect_reg(R_COAL_TIMEOUT, 32'h0000_5A00, "COAL_TIMEOUT after byte 1 at 08D");
+    u_axil.read(12'h001, data, resp);
+    if (resp !== RESP_OKAY || data !== ID_VALUE) begin
+      fail($sformatf("read at 001 gave %s, %08h", resp_name(resp), data));
+    end
+    build_rw_fields();
+    foreach (rw_fields[i]) begin
+      u_axil.read_ok(rw_fields[i].offset, data);
+      model.push_back(data);
+    end
+    for (int n = 0; n < 120; n++) begin
+      pick = $urandom_range(rw_fields.size() - 1, 0);
+      data = $urandom;
+      strb = 4'($urandom);
+      low  = 2'($urandom_range(3, 1));
+      u_axil.write(rw_fields[pick].offset | 12'(low), data, strb, resp);
+      if (resp !== RESP_OKAY) fail($sformatf("write at offset bits %0d gave %s", low,
+                                             resp_name(resp)));
+      merged = merge(model[pick], data, strb) & rw_fields[pick].mask;
+      model[pick] = merged;
+      low = 2'($urandom);
+      u_axil.read(rw_fields[pick].offset | 12'(low), data, resp);
+      if (resp !== RESP_OKAY || data !== merged) begin
+        fail($sformatf("read of %03h at offset bits %0d gave %s, %08h, expected %08h",
+                       rw_fields[pick].offset, low, resp_name(resp), data, merged));
+      end
+    end
+    foreach (rw_fields[i]) u_drv.reg_write(rw_fields[i].offset, 32'h0);
+    u_drv.reg_write(R_COAL_COUNT, 32'h1);
+
+    // Producer index field 15:0 and its strobed bytes, on disabled rings of four
+    for (int r = 0; r < 2; r++) begin
+      u_drv.setup_ring(r, r == 0 ? DEC_RING : ENC_RING, 2);
+      u_axil.write(ring_reg(r, OFS_PROD), 32'hFFFF_0001, 4'hF, resp);
+      expect_reg(ring_reg(r, OFS_PROD), 32'h1, "producer index 1 with bits 31:16 set");
+      expect_reg(ring_reg(r, OFS_CTRL), 32'h0, "no BAD_DB for bits 31:16");
+      u_axil.write(ring_reg(r, OFS_PROD), 32'h0000_0402, 4'b0001, resp);
+      expect_reg(ring_reg(r, OFS_PROD), 32'h2, "producer index 2 from byte 0 only");
+      expect_reg(ring_reg(r, OFS_CTRL), 32'h0, "no BAD_DB for an unstrobed byte");
+      u_axil.write(ring_reg(r, OFS_PROD), 32'h0000_0300, 4'b0010, resp);
+      expect_reg(ring_reg(r, OFS_PROD), 32'h2, "producer index 302 ignored");
+      expect_reg(ring_reg(r, OFS_CTRL), CTRL_BAD_DB, "BAD_DB for a strobed byte 1");
+      u_drv.reg_write(ring_reg(r, OFS_CTRL), CTRL_BAD_DB);
+
+      // A write without strobes still restarts the indexes
+      write_none(ring_reg(r, OFS_BASE_LO));
+      expect_indexes(r, 32'h0, 32'h0, "BASE_LO written without strobes");
+      expect_reg(ring_reg(r, OFS_BASE_LO), r == 0 ? DEC_RING[31:0] : ENC_RING[31:0],
+                 "BASE_LO kept by a write without strobes");
+      u_axil.write(ring_reg(r, OFS_PROD), 32'h3, 4'hF, resp);
+      write_none(ring_reg(r, OFS_SIZE));
+      expect_indexes(r, 32'h0, 32'h0, "SIZE written without strobes");
+      expect_reg(ring_reg(r, OFS_SIZE), 32'h2, "SIZE kept by a write without strobes");
+      u_drv.setup_ring(r, r == 0 ? DEC_RING : ENC_RING, 2);
+    end
+
+    // Three jobs on each ring leave every index at 3 and the completion ring at 6
+    u_drv.setup_completion(CPL_RING, 3);
+    u_mem.mem.fill(CPL_RING, CPL_BYTES << 3, 8'h00);
+    u_drv.enable_ring(0, 1'b1);
+    u_drv.enable_ring(1, 1'b1);
+    for (int i = 0; i < 3; i++) begin
+      void'(post_plain(0, 32'hC0A0_0000 + i));
+      void'(post_plain(1, 32'hC0A0_0100 + i));
+    end
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    finish_jobs();
+
+    // Only its own ENABLE locks a descriptor ring
+    u_drv.enable_ring(0, 1'b0);
+    wait_ctrl_idle(0, JOB_TIMEOUT);
+    u_drv.reg_write(R_ENC_BASE_LO, 32'h3333_3300);
+    u_drv.reg_write(R_ENC_BASE_HI, 32'h0000_0077);
+    u_drv.reg_write(R_ENC_SIZE, 32'h5);
+    expect_reg(R_ENC_BASE_LO, ENC_RING[31:0], "ENC_BASE_LO while enabled");
+    expect_reg(R_ENC_BASE_HI, 32'(ENC_RING[47:32]), "ENC_BASE_HI while enabled");
+    expect_reg(R_ENC_SIZE, 32'h2, "ENC_SIZE while enabled");
+    expect_indexes(1, 32'h3, 32'h3, "ignored ENC ring writes");
+    u_drv.reg_write(R_CPL_BASE_LO, 32'h4444_4400);
+    u_drv.reg_write(R_CPL_BASE_HI, 32'h0000_0099);
+    u_drv.reg_write(R_CPL_SIZE, 32'h6);
+    expect_reg(R_CPL_BASE_LO, CPL_RING[31:0], "CPL_BASE_LO with ENC enabled");
+    expect_reg(R_CPL_BASE_HI, 32'(CPL_RING[47:32]), "CPL_BASE_HI with ENC enabled");
+    expect_reg(R_CPL_SIZE, 32'h3, "CPL_SIZE with ENC enabled");
+    expect_cpl_indexes(32'h6, 32'h6, "ignored completion ring writes");
+    write_none(R_DEC_BASE_HI);
+    expect_indexes(0, 32'h0, 32'h0, "DEC_BASE_HI written without strobes, ENC enabled");
+    expect_reg(R_DEC_BASE_HI, 32'(DEC_RING[47:32]), "DEC_BASE_HI kept by a write without strobes");
+    u_drv.setup_ring(0, DEC_RING, 2);
+
+    u_drv.enable_ring(0, 1'b1);
+    u_drv.enable_ring(1, 1'b0);
+    wait_ctrl_idle(1, JOB_TIMEOUT);
+    u_drv.reg_write(R_DEC_BASE_HI, 32'h0000_0077);
+    expect_reg(R_DEC_BASE_HI, 32'(DEC_RING[47:32]), "DEC_BASE_HI while enabled");
+    write_none(R_ENC_SIZE);
+    expect_indexes(1, 32'h0, 32'h0, "ENC_SIZE written without strobes, DEC enabled");
+    u_drv.reg_write(R_ENC_BASE_HI, 32'h0000_0071);
+    expect_reg(R_ENC_BASE_HI, 32'h71, "ENC_BASE_HI with DEC enabled");
+    u_drv.setup_ring(1, ENC_RING, 2);
+    write_none(R_CPL_SIZE);
+    u_drv.reg_write(R_CPL_BASE_HI, 32'h0000_0099);
+    expect_reg(R_CPL_BASE_HI, 32'(CPL_RING[47:32]), "CPL_BASE_HI with DEC enabled");
+    expect_cpl_indexes(32'h6, 32'h6, "completion ring writes with DEC enabled");
+
+    // Completion ring writes without strobes once both rings are disabled
+    u_drv.enable_ring(0, 1'b0);
+    wait_ctrl_idle(0, JOB_TIMEOUT);
+    wait_not_busy(JOB_TIMEOUT);
+    write_none(R_CPL_BASE_HI);
+    expect_cpl_indexes(32'h0, 32'h0, "CPL_BASE_HI written without strobes");
+    expect_reg(R_CPL_BASE_HI, 32'(CPL_RING[47:32]), "CPL_BASE_HI kept by a write without strobes");
+    u_drv.setup_completion(CPL_RING, 3);
+    u_mem.mem.fill(CPL_RING, CPL_BYTES << 3, 8'h00);
+
+    // Both rings still run from slot 0
+    u_drv.enable_ring(0, 1'b1);
+    u_drv.enable_ring(1, 1'b1);
+    for (int i = 0; i < 3; i++) begin
+      void'(post_plain(0, 32'hC0A0_0010 + i));
+      void'(post_plain(1, 32'hC0A0_0110 + i));
+    end
+    u_drv.doorbell(0);
+    u_drv.doorbell(1);
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
   // Descriptor checks
   // ===========================================================================
   typedef struct packed {
@@ -2159,6 +2321,87 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // Reset across a register access
+  // ===========================================================================
+  typedef enum int unsigned {
+    CUT_AW,
+    CUT_W,
+    CUT_WRITE,
+    CUT_B,
+    CUT_AR,
+    CUT_R
+  } cut_t;
+
+  // Holds one channel of a write or a read, waits for the named handshake or
+  // response, and resets the block the given cycles after it. A subordinate
+  // that takes AW or W only together with the other is reset with the held
+  // access still presented.
+  task automatic cut_access(input cut_t cut, input int unsigned delay, input int unsigned cycles);
+    reg_value_t  targets[$] = '{
+        '{R_DEC_BASE_LO, 32'h1234_5680},
+        '{R_DEC_BASE_HI, 32'h0000_0042},
+        '{R_DEC_SIZE, 32'h0000_0005},
+        '{R_DEC_CTRL, CTRL_ENABLE},
+        '{R_DEC_PROD, 32'h0000_0001},
+        '{R_ENC_SIZE, 32'h0000_0007},
+        '{R_ENC_CTRL, CTRL_ENABLE},
+        '{R_CPL_BASE_LO, 32'h0000_1000},
+        '{R_CPL_SIZE, 32'h0000_0004},
+        '{R_IRQ_MASK, 32'h0000_000F},
+        '{R_COAL_TIMEOUT, 32'h0000_0100}
+    };
+    reg_value_t  target = targets[$urandom_range(targets.size() - 1, 0)];
+    bit          write = !(cut inside {CUT_AR, CUT_R});
+    bit          aw_seen = 1'b0;
+    bit          w_seen = 1'b0;
+    bit          hit = 1'b0;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+
+    u_axil.no_gap  = 1'b1;
+    u_axil.hold_aw = cut == CUT_W;
+    u_axil.hold_w  = cut == CUT_AW;
+    u_axil.hold_b  = cut == CUT_B;
+    u_axil.hold_r  = cut == CUT_R;
+    fork
+      begin
+        if (write) u_axil.write(target.offset, target.value, 4'hF, resp);
+        else u_axil.read(R_VERSION, data, resp);
+      end
+    join_none
+
+    for (int n = 0; n < 64 && !hit; n++) begin
+      @(posedge clk);
+      aw_seen |= u_axil.awvalid && u_axil.awready;
+      w_seen  |= u_axil.wvalid && u_axil.wready;
+      case (cut)
+        CUT_AW:    hit = aw_seen;
+        CUT_W:     hit = w_seen;
+        CUT_WRITE: hit = aw_seen && w_seen;
+        CUT_B:     hit = u_axil.bvalid;
+        CUT_AR:    hit = u_axil.arvalid && u_axil.arready;
+        CUT_R:     hit = u_axil.rvalid;
+        default:   hit = 1'b0;
+      endcase
+    end
+    if (!hit && !(cut inside {CUT_AW, CUT_W})) fail($sformatf("%s never came", cut.name()));
+    note($sformatf("%s %03h %s, reset %0d cycles after it for %0d cycles", cut.name(),
+                   write ? target.offset : R_VERSION, hit ? "reached" : "held", delay, cycles));
+    idle(delay);
+    reset_and_recover(cycles);
+  endtask
+
+  task automatic test_reset_axil();
+    int unsigned round = 0;
+    for (int cut = CUT_AW; cut <= CUT_R; cut++) begin
+      for (int unsigned delay = 0; delay < 4; delay++) begin
+        cut_access(cut_t'(cut), delay, round == 0 ? 1 : $urandom_range(16, 1));
+        round++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Reset sweep
   // ===========================================================================
   // Two K = 40 jobs with the CRC on, one stopping at its half-iteration limit
@@ -3771,7 +4014,10 @@ module ptd_tb_tests
         "cpl_cons_take",
         "irq_coal_edges",
         "irq_mask_pending",
-        "irq_w1c_race"
+        "irq_w1c_race",
+        "reg_rules",
+        "reset_axil",
+        "irq_no_strobe"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return edge_known(name);
@@ -4059,11 +4305,17 @@ module ptd_tb_tests
   // early mode of the AXI4-Lite master logs probe writes of unmapped offsets
   // around it, so the write is found by its offset.
   task automatic timed_write(input logic [11:0] offset, input logic [31:0] value,
-                             output longint unsigned effect);
+                             output longint unsigned effect, input logic [3:0] strb = 4'hF);
     int unsigned logged = reg_write_log.size();
     int unsigned hits = 0;
     int unsigned found = 0;
-    u_drv.reg_write(offset, value);
+    logic [1:0]  resp;
+    if (strb == 4'hF) begin
+      u_drv.reg_write(offset, value);
+    end else begin
+      u_axil.write(offset, value, strb, resp);
+      if (resp !== RESP_OKAY) fail($sformatf("strobed write of %03h gave %s", offset, resp_name(resp)));
+    end
     for (int unsigned i = logged; i < reg_write_log.size(); i++) begin
       if (reg_write_log[i].offset == offset) begin
         found = i;
@@ -4387,6 +4639,42 @@ module ptd_tb_tests
     timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
     expect_edge(1'b0, effect + 1, "TIMER cleared with every record acknowledged");
     u_irq.expect_steady(1'b0, 2 * TIMEOUT, "no records pending");
+    u_axil.no_gap  = 1'b0;
+    u_drv.auto_ack = 1'b1;
+    finish_jobs();
+  endtask
+
+  // A write without strobes to CPL_CONS restarts the age, and one to
+  // IRQ_STATUS clears nothing
+  task automatic test_irq_no_strobe();
+    localparam int unsigned TIMEOUT = 200;
+    longint unsigned response;
+    longint unsigned effect;
+    longint unsigned acked;
+    int unsigned     responses;
+
+    u_drv.auto_ack = 1'b0;
+    u_axil.no_gap  = 1'b1;
+    start_rings(4, 4, 3);
+    set_coalescing(0, TIMEOUT, IRQ_TIMER);
+
+    responses = cpl_responses();
+    void'(post_plain(0, 32'hC5_0000));
+    u_drv.doorbell(0);
+    wait_response(responses, response);
+    wait_probe(response + TIMEOUT / 2);
+    timed_write(R_CPL_CONS, 32'h5, acked, 4'b0000);
+    expect_reg(R_CPL_CONS, 32'h0, "CPL_CONS after a write without strobes");
+    if (acked >= response + PROD_LATENCY + TIMEOUT) fail("CPL_CONS write without strobes too late");
+    expect_edge(1'b1, acked + TIMEOUT + 2, "TIMER after a CPL_CONS write without strobes");
+
+    u_drv.wait_records(1, JOB_TIMEOUT);
+    timed_write(R_CPL_CONS, 32'h1, effect);
+    timed_write(R_IRQ_STATUS, 32'h0000_000F, effect, 4'b0000);
+    expect_field(R_IRQ_STATUS, IRQ_TIMER, IRQ_TIMER, "TIMER after a W1C without strobes");
+    u_irq.expect_steady(1'b1, 2 * TIMEOUT, "TIMER kept by a W1C without strobes");
+    timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
+    expect_edge(1'b0, effect + 1, "TIMER cleared");
     u_axil.no_gap  = 1'b0;
     u_drv.auto_ack = 1'b1;
     finish_jobs();
@@ -4840,6 +5128,30 @@ module ptd_tb_tests
     @(start);
     if (selected == "irq_w1c_race") begin
       test_irq_w1c_race();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reg_rules") begin
+      test_reg_rules();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "reset_axil") begin
+      test_reset_axil();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "irq_no_strobe") begin
+      test_irq_no_strobe();
       finished = 1'b1;
     end
   end
