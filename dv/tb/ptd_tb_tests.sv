@@ -4675,6 +4675,23 @@ module ptd_tb_tests
     u_irq.expect_steady(1'b1, 2 * TIMEOUT, "TIMER kept by a W1C without strobes");
     timed_write(R_IRQ_STATUS, IRQ_TIMER, effect);
     expect_edge(1'b0, effect + 1, "TIMER cleared");
+
+    // CPL_ERR.VALID kept, and no record written again
+    u_drv.reg_write(R_IRQ_MASK, 32'h0);
+    u_mem.mem.add_error_range(1'b1, u_drv.record_address(1) + 8, u_drv.record_address(1) + 9,
+                              RESP_SLVERR);
+    void'(post_plain(0, 32'hC5_0001));
+    u_drv.doorbell(0);
+    wait_cpl_err();
+    idle(1000);
+    responses = cpl_responses();
+    timed_write(R_CPL_ERR, CPL_ERR_VALID, effect, 4'b0000);
+    idle(1000);
+    expect_field(R_CPL_ERR, CPL_ERR_VALID, CPL_ERR_VALID, "CPL_ERR.VALID after a W1C without strobes");
+    expect_field(R_IRQ_STATUS, IRQ_CPL_WRITE, IRQ_CPL_WRITE, "CPL_WRITE after a W1C without strobes");
+    if (cpl_responses() != responses) fail("records written again after a W1C without strobes");
+    u_mem.mem.clear_error_ranges();
+    u_drv.reg_write(R_CPL_ERR, CPL_ERR_VALID);
     u_axil.no_gap  = 1'b0;
     u_drv.auto_ack = 1'b1;
     finish_jobs();
