@@ -390,6 +390,20 @@ Runs                                Section  Rule and check
                                              irq for exactly the cycles until TIMER is set
                                              again, a later one leaves irq high, and the sweep
                                              must land on both sides of the boundary.
+``reg_rules`` and                   2.3      Accesses at address bits 1:0 of 1 to 3 reach their
+``reg_rules_min``                   3.2      register. A producer index takes bits 15:0 and
+                                    3.3      only its strobed bytes, and BAD_DB follows the
+                                             merged index. BASE and SIZE writes without
+                                             strobes keep their values and set the indexes to
+                                             zero, and on an enabled ring they change nothing.
+                                             Only its own ENABLE locks a descriptor ring, and
+                                             either ENABLE locks the completion ring. Both
+                                             rings then run again from slot 0.
+``irq_no_strobe`` and               2.3      A CPL_CONS write without strobes restarts the age,
+``irq_no_strobe_min``               6        so irq rises COAL_TIMEOUT + 2 cycles after it
+                                             takes effect. W1C writes without strobes leave
+                                             TIMER, ``irq``, CPL_ERR.VALID and CPL_WRITE set,
+                                             and no record is written again.
 ``desc_bounds`` and                 7        Decode and encode descriptors at K = 6,144 sit on
 ``desc_bounds_min``                          each limit of E, K0 (both memories), the QPP
                                              coefficients, the polynomials and the puncture
@@ -727,7 +741,19 @@ later time                                  and ``reset_sweep`` (a read of ID an
 Reset in a half-iteration                   ``reset_mid_half``, ``reset_mid_half_min``,
                                             ``reset_sweep``, ``reset_traffic_half``
                                             and ``reset_traffic_half_min``
+AXI4-Lite accesses in flight dropped        ``reset_axil`` and ``reset_axil_min``
 ==========================================  ==========================================
+
+The ``reset_axil`` runs reset the block across a register access, 24 times
+in each run. The AXI4-Lite master holds back one channel (``hold_aw``,
+``hold_w``, ``hold_b`` or ``hold_r``) until the reset. The reset comes 0 to 3
+cycles after the AW handshake with W held, the W handshake with AW held, the
+later handshake of a whole write, the first cycle of a held BVALID, an AR
+handshake or the first cycle of a held RVALID. It lasts 1 cycle in the first
+round and 1 to 16 cycles drawn from the seed after that. The write goes to a
+ring, completion or interrupt register, never to COAL_COUNT. Every reset is
+followed by the checks of ``reset_idle``, so the cut access must leave no
+register changed, no response and no AXI4 traffic behind.
 
 The runs of the test ``reset_traffic`` are listed below. A reset length given as
 random is drawn from the seed, which is the run name.
@@ -1325,10 +1351,13 @@ Registers, jobs and transfers dropped          2.2      ``reg_reset``, ``reset_*
 RAMs never read before they are written        2.2      ``reset_traffic_*`` runs
 Unit outputs low from the first reset edge     2.2      Reset runs of ``test-derm`` (section 1.5)
 First cycle after reset is a normal cycle      2.2      ``reset_idle``, ``reset_mid_*``, ``reset_sweep``,
-                                                        ``reset_traffic_*``
+                                                        ``reset_traffic_*``, ``reset_axil``
+AXI4-Lite accesses dropped by a reset          2.2      ``reset_axil``
 AW and W in either order, prot ignored         2.3      Every run (the AXI4-Lite master draws the order
                                                         and ``awprot``/``arprot``)
-Byte strobes on every register                 2.3      ``reg_strobes``, ``test-regs``
+Byte strobes on every register                 2.3      ``reg_strobes``, ``reg_rules``, ``test-regs``
+Address bits 1:0 ignored                       2.3      ``reg_rules``
+Writes without strobes and their effects      2.3      ``reg_rules``, ``irq_no_strobe``
 Unmapped offsets return SLVERR and read zero   2.3      ``reg_unmapped``
 Writes to read-only registers ignored, OKAY    2.3      ``reg_readonly``, ``test-regs``
 Reads have no side effects                     2.3      ``cpl_write_error`` (CPL_ERR read twice with VALID
@@ -1360,12 +1389,12 @@ STATUS.BUSY                                    3.2      ``status_busy``, interru
 BAD_DB and ACTIVE                              3.2      ``bad_db``, ``ring_size_edges``,
                                                         ``fetch_disable_bound``, ``fetch_ring_ctrl``
 CPL_ERR fields and their retention             3.2      ``cpl_write_error``, ``cpl_err_keep``
-BASE and SIZE ignored while ENABLE or ACTIVE   3.3      ``cfg_locked``, ``fetch_ring_ctrl``
+BASE and SIZE ignored while ENABLE or ACTIVE   3.3      ``cfg_locked``, ``fetch_ring_ctrl``, ``reg_rules``
 CPL_BASE and CPL_SIZE ignored while ENABLE or  3.3      ``cfg_locked``, ``cpl_base_busy``
 BUSY
 Accepted BASE or SIZE write restarts indexes   3.3      ``cpl_phase_restart``, ``ring_size_edges``,
 and phase                                               ``fetch_ring_ctrl``
-Producer index of the ring size or more        3.3      ``bad_db``, ``ring_size_edges``
+Producer index of the ring size or more        3.3      ``bad_db``, ``ring_size_edges``, ``reg_rules``
 ENABLE cleared: at most 16 descriptors, none   3.3      ``fetch_disable_bound``, ``fetch_err_disable``
 after ACTIVE reads clear
 Descriptors received before a move keep        3.3      ``fetch_ring_ctrl`` (the ring is moved while its

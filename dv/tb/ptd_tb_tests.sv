@@ -468,12 +468,12 @@ module ptd_tb_tests
   task automatic write_none(input logic [11:0] offset);
     logic [1:0] resp;
     u_axil.write(offset, $urandom, 4'b0000, resp);
-    if (resp !== RESP_OKAY) fail($sformatf("write without strobes to %03h gave %s", offset,
-                                           resp_name(resp)));
+    if (resp !== RESP_OKAY)
+      fail($sformatf("write without strobes to %03h gave %s", offset, resp_name(resp)));
   endtask
 
   task automatic test_reg_rules();
-    logic [31:0] model[$];
+    logic [31:0] model  [$];
     logic [31:0] data;
     logic [31:0] merged;
     logic [ 3:0] strb;
@@ -500,15 +500,22 @@ module ptd_tb_tests
       strb = 4'($urandom);
       low  = 2'($urandom_range(3, 1));
       u_axil.write(rw_fields[pick].offset | 12'(low), data, strb, resp);
-      if (resp !== RESP_OKAY) fail($sformatf("write at offset bits %0d gave %s", low,
-                                             resp_name(resp)));
+      if (resp !== RESP_OKAY)
+        fail($sformatf("write at offset bits %0d gave %s", low, resp_name(resp)));
       merged = merge(model[pick], data, strb) & rw_fields[pick].mask;
       model[pick] = merged;
       low = 2'($urandom);
       u_axil.read(rw_fields[pick].offset | 12'(low), data, resp);
-      if (resp !== RESP_OKAY || data !== merged) begin
-        fail($sformatf("read of %03h at offset bits %0d gave %s, %08h, expected %08h",
-                       rw_fields[pick].offset, low, resp_name(resp), data, merged));
+      if (resp !== RESP_OKAY)
+        fail($sformatf("read at offset bits %0d gave %s", low, resp_name(resp)));
+      if (data !== merged) begin
+        fail($sformatf(
+             "read of %03h at offset bits %0d gave %08h, expected %08h",
+             rw_fields[pick].offset,
+             low,
+             data,
+             merged
+             ));
       end
     end
     foreach (rw_fields[i]) u_drv.reg_write(rw_fields[i].offset, 32'h0);
@@ -2337,7 +2344,7 @@ module ptd_tb_tests
   // that takes AW or W only together with the other is reset with the held
   // access still presented.
   task automatic cut_access(input cut_t cut, input int unsigned delay, input int unsigned cycles);
-    reg_value_t  targets[$] = '{
+    reg_value_t targets[$] = '{
         '{R_DEC_BASE_LO, 32'h1234_5680},
         '{R_DEC_BASE_HI, 32'h0000_0042},
         '{R_DEC_SIZE, 32'h0000_0005},
@@ -2350,13 +2357,13 @@ module ptd_tb_tests
         '{R_IRQ_MASK, 32'h0000_000F},
         '{R_COAL_TIMEOUT, 32'h0000_0100}
     };
-    reg_value_t  target = targets[$urandom_range(targets.size() - 1, 0)];
-    bit          write = !(cut inside {CUT_AR, CUT_R});
-    bit          aw_seen = 1'b0;
-    bit          w_seen = 1'b0;
-    bit          hit = 1'b0;
+    reg_value_t target = targets[$urandom_range(targets.size()-1, 0)];
+    bit write = !(cut inside {CUT_AR, CUT_R});
+    bit aw_seen = 1'b0;
+    bit w_seen = 1'b0;
+    bit hit = 1'b0;
     logic [31:0] data;
-    logic [ 1:0] resp;
+    logic [1:0] resp;
 
     u_axil.no_gap  = 1'b1;
     u_axil.hold_aw = cut == CUT_W;
@@ -2373,7 +2380,7 @@ module ptd_tb_tests
     for (int n = 0; n < 64 && !hit; n++) begin
       @(posedge clk);
       aw_seen |= u_axil.awvalid && u_axil.awready;
-      w_seen  |= u_axil.wvalid && u_axil.wready;
+      w_seen |= u_axil.wvalid && u_axil.wready;
       case (cut)
         CUT_AW:    hit = aw_seen;
         CUT_W:     hit = w_seen;
@@ -2385,8 +2392,14 @@ module ptd_tb_tests
       endcase
     end
     if (!hit && !(cut inside {CUT_AW, CUT_W})) fail($sformatf("%s never came", cut.name()));
-    note($sformatf("%s %03h %s, reset %0d cycles after it for %0d cycles", cut.name(),
-                   write ? target.offset : R_VERSION, hit ? "reached" : "held", delay, cycles));
+    note($sformatf(
+         "%s %03h %s, reset %0d cycles after it for %0d cycles",
+         cut.name(),
+         write ? target.offset : R_VERSION,
+         hit ? "reached" : "held",
+         delay,
+         cycles
+         ));
     idle(delay);
     reset_and_recover(cycles);
   endtask
@@ -4309,12 +4322,13 @@ module ptd_tb_tests
     int unsigned logged = reg_write_log.size();
     int unsigned hits = 0;
     int unsigned found = 0;
-    logic [1:0]  resp;
+    logic [1:0] resp;
     if (strb == 4'hF) begin
       u_drv.reg_write(offset, value);
     end else begin
       u_axil.write(offset, value, strb, resp);
-      if (resp !== RESP_OKAY) fail($sformatf("strobed write of %03h gave %s", offset, resp_name(resp)));
+      if (resp !== RESP_OKAY)
+        fail($sformatf("strobed write of %03h gave %s", offset, resp_name(resp)));
     end
     for (int unsigned i = logged; i < reg_write_log.size(); i++) begin
       if (reg_write_log[i].offset == offset) begin
@@ -4687,8 +4701,10 @@ module ptd_tb_tests
     responses = cpl_responses();
     timed_write(R_CPL_ERR, CPL_ERR_VALID, effect, 4'b0000);
     idle(1000);
-    expect_field(R_CPL_ERR, CPL_ERR_VALID, CPL_ERR_VALID, "CPL_ERR.VALID after a W1C without strobes");
-    expect_field(R_IRQ_STATUS, IRQ_CPL_WRITE, IRQ_CPL_WRITE, "CPL_WRITE after a W1C without strobes");
+    expect_field(R_CPL_ERR, CPL_ERR_VALID, CPL_ERR_VALID,
+                 "CPL_ERR.VALID after a W1C without strobes");
+    expect_field(R_IRQ_STATUS, IRQ_CPL_WRITE, IRQ_CPL_WRITE,
+                 "CPL_WRITE after a W1C without strobes");
     if (cpl_responses() != responses) fail("records written again after a W1C without strobes");
     u_mem.mem.clear_error_ranges();
     u_drv.reg_write(R_CPL_ERR, CPL_ERR_VALID);
