@@ -663,6 +663,11 @@ Plusarg                             Meaning
 ``+reset_at=wr``                    The same for a write burst, where beat 0 lies
                                     after the AW handshake and before the first W
                                     beat
+``+reset_at=w_lead``                The ``+reset_nth`` or a later W burst begun
+                                    ahead of its AW handshake
+``+reset_at=b_wait``                A write burst of ID ``+reset_id``, the
+                                    ``+reset_nth`` or a later, with all its W
+                                    beats and no response
 ``+reset_at=rd_beats``              The ``+reset_nth`` read beat of ID
                                     ``+reset_id``, counted over all its bursts
 ``+reset_at=wr_bursts``             The AW handshake of the ``+reset_nth`` write
@@ -758,36 +763,47 @@ register changed, no response and no AXI4 traffic behind.
 The runs of the test ``reset_traffic`` are listed below. A reset length given as
 random is drawn from the seed, which is the run name.
 
-===========================  =======  ======================  ==========================  ======
-Run                          Build    Case                    Reset point                 Cycles
-===========================  =======  ======================  ==========================  ======
-``reset_traffic_desc``       default  ``stream_mix``          descriptor read, beat 2     1
-``reset_traffic_desc_min``   minimal  ``stream_mix_min``      descriptor read, beat 1     random
-``reset_traffic_input``      default  ``stream_mix``          input read, beat 3          random
-``reset_traffic_input_min``  minimal  ``stream_mix_min``      input read, beat 1          1
-``reset_traffic_table``      default  ``table_mode``          table read, beat 4          random
-``reset_traffic_harq_rd``    default  ``harq_store_combine``  HARQ read, beat 5           random
-``reset_traffic_harq_wb``    default  ``harq_store_combine``  HARQ write-back, beat 7     1
-``reset_traffic_hard``       default  ``backtoback``          hard decisions, beat 3      random
-``reset_traffic_hard_min``   minimal  ``stream_mix_min``      hard decisions, address     random
-``reset_traffic_soft``       default  ``backtoback``          soft output, beat 9         1
-``reset_traffic_cpl``        default  ``stream_mix``          record write, address       1
-``reset_traffic_cpl_min``    minimal  ``stream_mix_min``      record write, address       random
-``reset_traffic_enc_rd``     default  ``encode_mix``          encoder input, beat 2       random
-``reset_traffic_enc_wr``     default  ``encode_mix``          encoder output, beat 5      1
-``reset_traffic_half``       default  ``k6144_m8``            half-iteration              random
-``reset_traffic_half_min``   minimal  ``reset_long_min``      half-iteration              1
-``reset_doorbell``           default  ``harq_store_combine``  HARQ write-back, beat 7     1
-``reset_doorbell_min``       minimal  ``stream_mix_min``      descriptor read, beat 1     random
-``reset_doorbell_late``      default  ``harq_store_combine``  HARQ write-back, beat 7     1
-``reset_same_base``          default  ``harq_store_combine``  HARQ write-back, beat 7     1
-``reset_same_base_min``      minimal  ``stream_mix_min``      descriptor read, beat 1     random
-===========================  =======  ======================  ==========================  ======
+=============================  =======  ======================  ==========================  ======
+Run                            Build    Case                    Reset point                 Cycles
+=============================  =======  ======================  ==========================  ======
+``reset_traffic_desc``         default  ``stream_mix``          descriptor read, beat 2     1
+``reset_traffic_desc_min``     minimal  ``stream_mix_min``      descriptor read, beat 1     random
+``reset_traffic_input``        default  ``stream_mix``          input read, beat 3          random
+``reset_traffic_input_min``    minimal  ``stream_mix_min``      input read, beat 1          1
+``reset_traffic_table``        default  ``table_mode``          table read, beat 4          random
+``reset_traffic_harq_rd``      default  ``harq_store_combine``  HARQ read, beat 5           random
+``reset_traffic_harq_wb``      default  ``harq_store_combine``  HARQ write-back, beat 7     1
+``reset_traffic_hard``         default  ``backtoback``          hard decisions, beat 3      random
+``reset_traffic_hard_min``     minimal  ``stream_mix_min``      hard decisions, address     random
+``reset_traffic_soft``         default  ``backtoback``          soft output, beat 9         1
+``reset_traffic_cpl``          default  ``stream_mix``          record write, address       1
+``reset_traffic_cpl_min``      minimal  ``stream_mix_min``      record write, address       random
+``reset_traffic_enc_rd``       default  ``encode_mix``          encoder input, beat 2       random
+``reset_traffic_enc_wr``       default  ``encode_mix``          encoder output, beat 5      1
+``reset_traffic_w_lead``       default  ``stream_mix``          W burst ahead of its AW     random
+``reset_traffic_w_lead_min``   minimal  ``stream_mix_min``      W burst ahead of its AW     1
+``reset_traffic_b_wait``       default  ``stream_mix``          hard decisions, response    random
+``reset_traffic_b_wait_min``   minimal  ``stream_mix_min``      record write, response      1
+``reset_traffic_half``         default  ``k6144_m8``            half-iteration              random
+``reset_traffic_half_min``     minimal  ``reset_long_min``      half-iteration              1
+``reset_doorbell``             default  ``harq_store_combine``  HARQ write-back, beat 7     1
+``reset_doorbell_min``         minimal  ``stream_mix_min``      descriptor read, beat 1     random
+``reset_doorbell_late``        default  ``harq_store_combine``  HARQ write-back, beat 7     1
+``reset_same_base``            default  ``harq_store_combine``  HARQ write-back, beat 7     1
+``reset_same_base_min``        minimal  ``stream_mix_min``      descriptor read, beat 1     random
+=============================  =======  ======================  ==========================  ======
 
 A write point with beat 0 lies after the AW handshake and before the first
-W beat of the burst. The ``reset_doorbell`` and ``reset_same_base`` runs
-write the doorbell rather than COAL_COUNT, and ``reset_doorbell_late``
-presents the accesses one cycle after the first, on the traffic and seed of
+W beat of the burst. The ``reset_traffic_w_lead`` runs hold AWREADY until a W
+beat of the burst (``+axi_aw_wait_w``) at a ready rate of 50 % and reset when
+the third (second in the minimal build) W burst has begun ahead of its AW
+handshake (``+reset_at=w_lead``). The ``reset_traffic_b_wait`` runs answer
+writes after 200 cycles and reset while the second burst of the ID has all
+its W beats and waits for its response (``+reset_at=b_wait``).
+
+The ``reset_doorbell`` and ``reset_same_base`` runs write the doorbell rather
+than COAL_COUNT, and ``reset_doorbell_late`` presents the accesses one cycle
+after the first, on the traffic and seed of
 ``reset_doorbell``. The ``reset_same_base`` runs leave both rings at base 0.
 There a descriptor read lies in both rings, and the job-queue order checker
 takes its ring from the newest transfer of the fetch FIFO, whose address the

@@ -373,6 +373,10 @@ module ptd_tb_case
       end else if (point.at == "wr") begin
         reached = u_mem.aw_queue.size() != 0 && u_mem.aw_queue[0].id == point.id &&
             u_mem.aw_beats_taken == point.beat && u_mem.wr_bursts[point.id] >= point.nth;
+      end else if (point.at == "w_lead") begin
+        reached = u_mem.w_started >= point.nth && u_mem.w_started > u_mem.aw_accepted;
+      end else if (point.at == "b_wait") begin
+        reached = u_mem.b_queue[point.id].size() != 0 && u_mem.wr_bursts[point.id] >= point.nth;
       end else if (point.at == "rd_beats") begin
         reached = u_mem.rd_beats[point.id] >= point.nth;
       end else if (point.at == "wr_bursts") begin
