@@ -399,6 +399,14 @@ Runs                                Section  Rule and check
                                              Only its own ENABLE locks a descriptor ring, and
                                              either ENABLE locks the completion ring. Both
                                              rings then run again from slot 0.
+``active_timing`` and               4.1      One descriptor per round, with DEC_CTRL or
+``active_timing_min``               6        DEC_CONS read back to back. ACTIVE must be clear
+                                             before the doorbell takes effect, set from 1
+                                             cycle after it until 7 cycles after the last R
+                                             beat of the descriptor read and clear from then
+                                             on, and CONS must have advanced in every read
+                                             from that cycle. Rounds shift the doorbell until
+                                             reads have landed on each bound.
 ``irq_no_strobe`` and               2.3      A CPL_CONS write without strobes restarts the age,
 ``irq_no_strobe_min``               6        so irq rises COAL_TIMEOUT + 2 cycles after it
                                              takes effect. W1C writes without strobes leave
@@ -1462,7 +1470,7 @@ HARQ_STATE                                     5.4      ``dma_err_harq_wb*``, ``
 Interrupt causes, W1C and ``irq``              6        ``irq_*`` runs, interrupt reference
                                                         (``+irq_ref`` and ``stream_timer_*`` runs)
 Latency table and response pacing              6        Interrupt reference, ``irq_coal_edges``,
-                                                        ``status_busy``
+                                                        ``status_busy``, ``active_timing``
 Failed record write and its retry              6        ``cpl_write_error``, ``cpl_err_keep``,
                                                         ``cpl_err_inflight``, ``cpl_err_wrap``,
                                                         ``soak_cpl_err_race*``,

@@ -4030,7 +4030,8 @@ module ptd_tb_tests
         "irq_w1c_race",
         "reg_rules",
         "reset_axil",
-        "irq_no_strobe"
+        "irq_no_strobe",
+        "active_timing"
     };
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return edge_known(name);
@@ -4714,6 +4715,126 @@ module ptd_tb_tests
   endtask
 
   // ===========================================================================
+  // ACTIVE and CONS around one descriptor read
+  // ===========================================================================
+  localparam int unsigned ACTIVE_CLEAR = 7;
+  localparam int unsigned ACTIVE_ROUNDS = 160;
+
+  bit active_polling;
+  bit active_polled;
+
+  task automatic active_poller(input logic [11:0] offset);
+    logic [31:0] data;
+    active_polling = 1'b1;
+    active_polled  = 1'b0;
+    while (active_polling) u_axil.read_ok(offset, data);
+    active_polled = 1'b1;
+  endtask
+
+  // Cycle of the last R beat of the next descriptor read
+  task automatic wait_desc_beat(output longint unsigned when);
+    longint unsigned begun = cycle;
+    forever begin
+      @(posedge clk);
+      if (ptd_tb_top.m_axi_rsp.rvalid && ptd_tb_top.m_axi_req.rready &&
+          ptd_tb_top.m_axi_rsp.rid == RID_DESC && ptd_tb_top.m_axi_rsp.rlast) begin
+        break;
+      end
+      if (cycle - begun > PROBE_TIMEOUT) fail("no descriptor read after the doorbell");
+    end
+    when = cycle;
+  endtask
+
+  // One descriptor per round, with CTRL or CONS read back to back. ACTIVE is
+  // set from 1 cycle after the doorbell takes effect until 7 cycles after the
+  // last R beat, and CONS has advanced from then on. Rounds shift the
+  // doorbell against the reads until each bound has been hit.
+  task automatic test_active_timing();
+    longint unsigned        effect;
+    longint unsigned        last;
+    int unsigned            from;
+    int unsigned            index;
+    bit                     cons_round;
+    bit                     active;
+    bit                     hit_set = 1'b0;
+    bit                     hit_held = 1'b0;
+    bit                     hit_clear = 1'b0;
+    bit                     hit_cons = 1'b0;
+    logic            [11:0] offset;
+    longint unsigned        at;
+    string                  where;
+
+    u_axil.no_gap = 1'b1;
+    start_rings(4, 4, 6);
+    for (int round = 0; round < ACTIVE_ROUNDS; round++) begin
+      cons_round = round % 2 == 1;
+      offset = cons_round ? R_DEC_CONS : R_DEC_CTRL;
+      index = u_drv.next_index(0);
+      void'(post_bad(0, 32'hAC_0000 + 32'(round)));
+      from = reg_read_log.size();
+      fork
+        active_poller(offset);
+      join_none
+      idle($urandom_range(7, 0));
+      fork
+        wait_desc_beat(last);
+        timed_write(R_DEC_PROD, 32'(u_drv.next_index(0)), effect);
+      join
+      idle(ACTIVE_CLEAR + 12);
+      active_polling = 1'b0;
+      while (!active_polled) @(posedge clk);
+
+      where =
+          $sformatf("doorbell in effect at cycle %0d, last descriptor beat at %0d", effect, last);
+      for (int unsigned n = from; n < reg_read_log.size(); n++) begin
+        if (reg_read_log[n].offset != offset) continue;
+        at = reg_read_log[n].accepted;
+        if (cons_round) begin
+          if (at < effect && reg_read_log[n].data[15:0] != 16'(index)) begin
+            fail($sformatf("CONS %0d read at cycle %0d, %s", reg_read_log[n].data[15:0], at, where
+                 ));
+          end
+          if (at >= last + ACTIVE_CLEAR &&
+              reg_read_log[n].data[15:0] != 16'((index + 1) % u_drv.ring_size(
+                  0
+              ))) begin
+            fail($sformatf("CONS %0d read at cycle %0d, %s", reg_read_log[n].data[15:0], at, where
+                 ));
+          end
+          if (at == last + ACTIVE_CLEAR) hit_cons = 1'b1;
+        end else begin
+          active = (reg_read_log[n].data & CTRL_ACTIVE) != 0;
+          if (at < effect && active) fail($sformatf("ACTIVE set at cycle %0d, %s", at, where));
+          if (at > effect && at < last + ACTIVE_CLEAR && !active) begin
+            fail($sformatf("ACTIVE clear at cycle %0d, %s", at, where));
+          end
+          if (at >= last + ACTIVE_CLEAR && active) begin
+            fail($sformatf("ACTIVE set at cycle %0d, %s", at, where));
+          end
+          if (at == effect + 1) hit_set = 1'b1;
+          if (at == last + ACTIVE_CLEAR - 1) hit_held = 1'b1;
+          if (at == last + ACTIVE_CLEAR) hit_clear = 1'b1;
+        end
+      end
+
+      u_drv.wait_records(u_drv.consumed + u_drv.pending(0), JOB_TIMEOUT);
+      wait_not_busy(JOB_TIMEOUT);
+      if (hit_set && hit_held && hit_clear && hit_cons) break;
+    end
+    if (!(hit_set && hit_held && hit_clear && hit_cons)) begin
+      fail($sformatf(
+           "bounds hit: set %0d, held %0d, clear %0d, CONS %0d",
+           hit_set,
+           hit_held,
+           hit_clear,
+           hit_cons
+           ));
+    end
+    u_axil.no_gap = 1'b0;
+    finish_jobs();
+  endtask
+
+  // ===========================================================================
   // CPL_CONS written in the cycle a record is taken
   // ===========================================================================
   localparam int unsigned TAKE_LOG2 = 2;
@@ -5185,6 +5306,14 @@ module ptd_tb_tests
     @(start);
     if (selected == "irq_no_strobe") begin
       test_irq_no_strobe();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    @(start);
+    if (selected == "active_timing") begin
+      test_active_timing();
       finished = 1'b1;
     end
   end
