@@ -170,7 +170,10 @@ module ptd_axil_master
   // ===========================================================================
   task automatic send_address(input logic [11:0] addr, input int unsigned delay);
     repeat (delay) @(posedge clk);
-    while (hold_aw && rst_n) @(posedge clk);
+    if (hold_aw) begin
+      while (hold_aw && rst_n) @(posedge clk);
+      if (!rst_n) return;
+    end
     awvalid <= 1'b1;
     awaddr  <= addr;
     awprot  <= 3'($urandom);
@@ -189,7 +192,10 @@ module ptd_axil_master
   task automatic send_data(input logic [31:0] data, input logic [3:0] strb,
                            input int unsigned delay);
     repeat (delay) @(posedge clk);
-    while (hold_w && rst_n) @(posedge clk);
+    if (hold_w) begin
+      while (hold_w && rst_n) @(posedge clk);
+      if (!rst_n) return;
+    end
     wvalid <= 1'b1;
     wdata  <= data;
     wstrb  <= strb;
@@ -206,10 +212,11 @@ module ptd_axil_master
   endtask
 
   task automatic serve_writes();
-    request_t    request;
-    int unsigned order;
-    int unsigned delay;
-    logic [1:0]  resp;
+    request_t          request;
+    int unsigned       order;
+    int unsigned       delay;
+    logic        [1:0] resp;
+    bit                cut;
     forever begin
       if (write_queue.size() == 0) @(write_kick);
       request = write_queue.pop_front();
@@ -225,25 +232,33 @@ module ptd_axil_master
         send_data(request.data, request.strb, order == 0 ? delay : 0);
       join
 
+      cut = 1'b0;
       if (aw_done && w_done) begin
         accept_cycle = cycle;
         repeat (gap()) @(posedge clk);
-        while (hold_b && rst_n) @(posedge clk);
-        bready <= 1'b1;
-        for (int i = 0; i < TIMEOUT; i++) begin
-          @(posedge clk);
-          if (!rst_n) break;
-          if (bvalid) begin
-            resp = bresp;
-            break;
+        if (hold_b) begin
+          while (hold_b && rst_n) @(posedge clk);
+          cut = !rst_n;
+        end
+        if (!cut) begin
+          bready <= 1'b1;
+          for (int i = 0; i < TIMEOUT; i++) begin
+            @(posedge clk);
+            if (!rst_n) break;
+            if (bvalid) begin
+              resp = bresp;
+              break;
+            end
+          end
+          bready <= 1'b0;
+          if (resp === 2'bxx && rst_n) begin
+            fail($sformatf("AXI-Lite write %03h got no response", request.addr));
           end
         end
-        bready <= 1'b0;
-        if (resp === 2'bxx && rst_n) begin
-          fail($sformatf("AXI-Lite write %03h got no response", request.addr));
-        end
+      end else if (!aw_done || !w_done) begin
+        cut = 1'b1;
       end
-      if (!rst_n) aborted = 1'b1;
+      if (!rst_n || cut) aborted = 1'b1;
       write_results[request.ticket] = resp;
       writes_done++;
     end
@@ -260,6 +275,7 @@ module ptd_axil_master
   task automatic serve_reads();
     request_t        request;
     bit              ar_done;
+    bit              cut;
     logic     [ 1:0] resp;
     logic     [31:0] data;
     forever begin
@@ -284,24 +300,30 @@ module ptd_axil_master
       if (!ar_done && rst_n)
         fail($sformatf("AXI-Lite read address %03h not accepted", request.addr));
 
+      cut = !ar_done;
       if (ar_done) begin
         repeat (gap()) @(posedge clk);
-        while (hold_r && rst_n) @(posedge clk);
-        rready <= 1'b1;
-        for (int i = 0; i < TIMEOUT; i++) begin
-          @(posedge clk);
-          if (!rst_n) break;
-          if (rvalid) begin
-            data = rdata;
-            resp = rresp;
-            break;
-          end
+        if (hold_r) begin
+          while (hold_r && rst_n) @(posedge clk);
+          cut = !rst_n;
         end
-        rready <= 1'b0;
-        if (resp === 2'bxx && rst_n)
-          fail($sformatf("AXI-Lite read %03h got no data", request.addr));
+        if (!cut) begin
+          rready <= 1'b1;
+          for (int i = 0; i < TIMEOUT; i++) begin
+            @(posedge clk);
+            if (!rst_n) break;
+            if (rvalid) begin
+              data = rdata;
+              resp = rresp;
+              break;
+            end
+          end
+          rready <= 1'b0;
+          if (resp === 2'bxx && rst_n)
+            fail($sformatf("AXI-Lite read %03h got no data", request.addr));
+        end
       end
-      if (!rst_n) aborted = 1'b1;
+      if (!rst_n || cut) aborted = 1'b1;
       read_results[request.ticket] = {resp, data};
       reads_done++;
     end

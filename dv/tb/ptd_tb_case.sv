@@ -338,8 +338,7 @@ module ptd_tb_case
         fail({"unknown reset event ", event_name});
       end
     end
-    if (point.at != "rd" && point.at != "wr" && point.at != "rd_beats" &&
-        point.at != "wr_bursts" && point.at != "quiet") begin
+    if (!(point.at inside {"rd", "wr", "w_lead", "b_wait", "rd_beats", "wr_bursts", "quiet"})) begin
       fail({"no reset point ", point.at});
     end
     if (point.cycles == 0) fail("a reset of 0 cycles");
