@@ -1354,6 +1354,10 @@ the model or the bound checkers that fails if the design breaks it. The two
 rules listed here before, the AXI4-Lite subordinate taking one read and one
 write at a time and a CPL_CONS write while records are taken, are now
 checked by the ``axil_early_*`` runs and by ``cpl_cons_take`` (section 1.9).
+Address bits 1:0, writes without strobes to registers other than a producer
+index, a reset across a register access and the latencies of ACTIVE and CONS
+had no check that could fail until ``reg_rules``, ``irq_no_strobe``,
+``reset_axil`` and ``active_timing`` were added.
 
 1.9 Trace of the interface specification
 ----------------------------------------
