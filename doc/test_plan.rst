@@ -428,6 +428,28 @@ Runs                                Section  Rule and check
                                              irq for exactly the cycles until TIMER is set
                                              again, a later one leaves irq high, and the sweep
                                              must land on both sides of the boundary.
+``reg_rules`` and                   2.3      Accesses at address bits 1:0 of 1 to 3 reach their
+``reg_rules_min``                   3.2      register. A producer index takes bits 15:0 and
+                                    3.3      only its strobed bytes, and BAD_DB follows the
+                                             merged index. BASE and SIZE writes without
+                                             strobes keep their values and set the indexes to
+                                             zero, and on an enabled ring they change nothing.
+                                             Only its own ENABLE locks a descriptor ring, and
+                                             either ENABLE locks the completion ring. Both
+                                             rings then run again from slot 0.
+``active_timing`` and               4.1      One descriptor per round, with DEC_CTRL or
+``active_timing_min``               6        DEC_CONS read back to back. ACTIVE must be clear
+                                             before the doorbell takes effect, set from 1
+                                             cycle after it until 7 cycles after the last R
+                                             beat of the descriptor read and clear from then
+                                             on, and CONS must have advanced in every read
+                                             from that cycle. Rounds shift the doorbell until
+                                             reads have landed on each bound.
+``irq_no_strobe`` and               2.3      A CPL_CONS write without strobes restarts the age,
+``irq_no_strobe_min``               6        so irq rises COAL_TIMEOUT + 2 cycles after it
+                                             takes effect. W1C writes without strobes leave
+                                             TIMER, ``irq``, CPL_ERR.VALID and CPL_WRITE set,
+                                             and no record is written again.
 ``desc_bounds`` and                 7        Decode and encode descriptors at K = 6,144 sit on
 ``desc_bounds_min``                          each limit of E, K0 (both memories), the QPP
                                              coefficients, the polynomials and the puncture
@@ -755,6 +777,11 @@ Plusarg                             Meaning
 ``+reset_at=wr``                    The same for a write burst, where beat 0 lies
                                     after the AW handshake and before the first W
                                     beat
+``+reset_at=w_lead``                The ``+reset_nth`` or a later W burst begun
+                                    ahead of its AW handshake
+``+reset_at=b_wait``                A write burst of ID ``+reset_id``, the
+                                    ``+reset_nth`` or a later, with all its W
+                                    beats and no response
 ``+reset_at=rd_beats``              The ``+reset_nth`` read beat of ID
                                     ``+reset_id``, counted over all its bursts
 ``+reset_at=wr_bursts``             The AW handshake of the ``+reset_nth`` write
@@ -833,41 +860,64 @@ later time                                  and ``reset_sweep`` (a read of ID an
 Reset in a half-iteration                   ``reset_mid_half``, ``reset_mid_half_min``,
                                             ``reset_sweep``, ``reset_traffic_half``
                                             and ``reset_traffic_half_min``
+AXI4-Lite accesses in flight dropped        ``reset_axil`` and ``reset_axil_min``
 ==========================================  ==========================================
+
+The ``reset_axil`` runs reset the block across a register access, 24 times
+in each run. The AXI4-Lite master holds back one channel (``hold_aw``,
+``hold_w``, ``hold_b`` or ``hold_r``) until the reset. The reset comes 0 to 3
+cycles after the AW handshake with W held, the W handshake with AW held, the
+later handshake of a whole write, the first cycle of a held BVALID, an AR
+handshake or the first cycle of a held RVALID. It lasts 1 cycle in the first
+round and 1 to 16 cycles drawn from the seed after that. The write goes to a
+ring, completion or interrupt register, never to COAL_COUNT. Every reset is
+followed by the checks of ``reset_idle``, so the cut access must leave no
+register changed, no response and no AXI4 traffic behind.
 
 The runs of the test ``reset_traffic`` are listed below. A reset length given as
 random is drawn from the seed, which is the run name.
 
-===========================  =======  ======================  ==========================  ======
-Run                          Build    Case                    Reset point                 Cycles
-===========================  =======  ======================  ==========================  ======
-``reset_traffic_desc``       default  ``stream_mix``          descriptor read, beat 2     1
-``reset_traffic_desc_min``   minimal  ``stream_mix_min``      descriptor read, beat 1     random
-``reset_traffic_input``      default  ``stream_mix``          input read, beat 3          random
-``reset_traffic_input_min``  minimal  ``stream_mix_min``      input read, beat 1          1
-``reset_traffic_table``      default  ``table_mode``          table read, beat 4          random
-``reset_traffic_harq_rd``    default  ``harq_store_combine``  HARQ read, beat 5           random
-``reset_traffic_harq_wb``    default  ``harq_store_combine``  HARQ write-back, beat 7     1
-``reset_traffic_hard``       default  ``backtoback``          hard decisions, beat 3      random
-``reset_traffic_hard_min``   minimal  ``stream_mix_min``      hard decisions, address     random
-``reset_traffic_soft``       default  ``backtoback``          soft output, beat 9         1
-``reset_traffic_cpl``        default  ``stream_mix``          record write, address       1
-``reset_traffic_cpl_min``    minimal  ``stream_mix_min``      record write, address       random
-``reset_traffic_enc_rd``     default  ``encode_mix``          encoder input, beat 2       random
-``reset_traffic_enc_wr``     default  ``encode_mix``          encoder output, beat 5      1
-``reset_traffic_half``       default  ``k6144_m8``            half-iteration              random
-``reset_traffic_half_min``   minimal  ``reset_long_min``      half-iteration              1
-``reset_doorbell``           default  ``harq_store_combine``  HARQ write-back, beat 7     1
-``reset_doorbell_min``       minimal  ``stream_mix_min``      descriptor read, beat 1     random
-``reset_doorbell_late``      default  ``harq_store_combine``  HARQ write-back, beat 7     1
-``reset_same_base``          default  ``harq_store_combine``  HARQ write-back, beat 7     1
-``reset_same_base_min``      minimal  ``stream_mix_min``      descriptor read, beat 1     random
-===========================  =======  ======================  ==========================  ======
+=============================  =======  ======================  ==========================  ======
+Run                            Build    Case                    Reset point                 Cycles
+=============================  =======  ======================  ==========================  ======
+``reset_traffic_desc``         default  ``stream_mix``          descriptor read, beat 2     1
+``reset_traffic_desc_min``     minimal  ``stream_mix_min``      descriptor read, beat 1     random
+``reset_traffic_input``        default  ``stream_mix``          input read, beat 3          random
+``reset_traffic_input_min``    minimal  ``stream_mix_min``      input read, beat 1          1
+``reset_traffic_table``        default  ``table_mode``          table read, beat 4          random
+``reset_traffic_harq_rd``      default  ``harq_store_combine``  HARQ read, beat 5           random
+``reset_traffic_harq_wb``      default  ``harq_store_combine``  HARQ write-back, beat 7     1
+``reset_traffic_hard``         default  ``backtoback``          hard decisions, beat 3      random
+``reset_traffic_hard_min``     minimal  ``stream_mix_min``      hard decisions, address     random
+``reset_traffic_soft``         default  ``backtoback``          soft output, beat 9         1
+``reset_traffic_cpl``          default  ``stream_mix``          record write, address       1
+``reset_traffic_cpl_min``      minimal  ``stream_mix_min``      record write, address       random
+``reset_traffic_enc_rd``       default  ``encode_mix``          encoder input, beat 2       random
+``reset_traffic_enc_wr``       default  ``encode_mix``          encoder output, beat 5      1
+``reset_traffic_w_lead``       default  ``stream_mix``          W burst ahead of its AW     random
+``reset_traffic_w_lead_min``   minimal  ``stream_mix_min``      W burst ahead of its AW     1
+``reset_traffic_b_wait``       default  ``stream_mix``          hard decisions, response    random
+``reset_traffic_b_wait_min``   minimal  ``stream_mix_min``      record write, response      1
+``reset_traffic_half``         default  ``k6144_m8``            half-iteration              random
+``reset_traffic_half_min``     minimal  ``reset_long_min``      half-iteration              1
+``reset_doorbell``             default  ``harq_store_combine``  HARQ write-back, beat 7     1
+``reset_doorbell_min``         minimal  ``stream_mix_min``      descriptor read, beat 1     random
+``reset_doorbell_late``        default  ``harq_store_combine``  HARQ write-back, beat 7     1
+``reset_same_base``            default  ``harq_store_combine``  HARQ write-back, beat 7     1
+``reset_same_base_min``        minimal  ``stream_mix_min``      descriptor read, beat 1     random
+=============================  =======  ======================  ==========================  ======
 
 A write point with beat 0 lies after the AW handshake and before the first
-W beat of the burst. The ``reset_doorbell`` and ``reset_same_base`` runs
-write the doorbell rather than COAL_COUNT, and ``reset_doorbell_late``
-presents the accesses one cycle after the first, on the traffic and seed of
+W beat of the burst. The ``reset_traffic_w_lead`` runs hold AWREADY until a W
+beat of the burst (``+axi_aw_wait_w``) at a ready rate of 50 % and reset when
+the third (second in the minimal build) W burst has begun ahead of its AW
+handshake (``+reset_at=w_lead``). The ``reset_traffic_b_wait`` runs answer
+writes after 200 cycles and reset while the second burst of the ID has all
+its W beats and waits for its response (``+reset_at=b_wait``).
+
+The ``reset_doorbell`` and ``reset_same_base`` runs write the doorbell rather
+than COAL_COUNT, and ``reset_doorbell_late`` presents the accesses one cycle
+after the first, on the traffic and seed of
 ``reset_doorbell``. The ``reset_same_base`` runs leave both rings at base 0.
 There a descriptor read lies in both rings, and the job-queue order checker
 takes its ring from the newest transfer of the fetch FIFO, whose address the
@@ -1410,6 +1460,10 @@ the model or the bound checkers that fails if the design breaks it. The two
 rules listed here before, the AXI4-Lite subordinate taking one read and one
 write at a time and a CPL_CONS write while records are taken, are now
 checked by the ``axil_early_*`` runs and by ``cpl_cons_take`` (section 1.9).
+Address bits 1:0, writes without strobes to registers other than a producer
+index, a reset across a register access and the latencies of ACTIVE and CONS
+had no check that could fail until ``reg_rules``, ``irq_no_strobe``,
+``reset_axil`` and ``active_timing`` were added.
 
 1.9 Trace of the interface specification
 ----------------------------------------
@@ -1431,10 +1485,13 @@ Registers, jobs and transfers dropped          2.2      ``reg_reset``, ``reset_*
 RAMs never read before they are written        2.2      ``reset_traffic_*`` runs
 Unit outputs low from the first reset edge     2.2      Reset runs of ``test-derm`` (section 1.5)
 First cycle after reset is a normal cycle      2.2      ``reset_idle``, ``reset_mid_*``, ``reset_sweep``,
-                                                        ``reset_traffic_*``
+                                                        ``reset_traffic_*``, ``reset_axil``
+AXI4-Lite accesses dropped by a reset          2.2      ``reset_axil``
 AW and W in either order, prot ignored         2.3      Every run (the AXI4-Lite master draws the order
                                                         and ``awprot``/``arprot``)
-Byte strobes on every register                 2.3      ``reg_strobes``, ``test-regs``
+Byte strobes on every register                 2.3      ``reg_strobes``, ``reg_rules``, ``test-regs``
+Address bits 1:0 ignored                       2.3      ``reg_rules``
+Writes without strobes and their effects      2.3      ``reg_rules``, ``irq_no_strobe``
 Unmapped offsets return SLVERR and read zero   2.3      ``reg_unmapped``
 Writes to read-only registers ignored, OKAY    2.3      ``reg_readonly``, ``test-regs``
 Reads have no side effects                     2.3      ``cpl_write_error`` (CPL_ERR read twice with VALID
@@ -1468,12 +1525,12 @@ STATUS.BUSY                                    3.2      ``status_busy``, interru
 BAD_DB and ACTIVE                              3.2      ``bad_db``, ``ring_size_edges``,
                                                         ``fetch_disable_bound``, ``fetch_ring_ctrl``
 CPL_ERR fields and their retention             3.2      ``cpl_write_error``, ``cpl_err_keep``
-BASE and SIZE ignored while ENABLE or ACTIVE   3.3      ``cfg_locked``, ``fetch_ring_ctrl``
+BASE and SIZE ignored while ENABLE or ACTIVE   3.3      ``cfg_locked``, ``fetch_ring_ctrl``, ``reg_rules``
 CPL_BASE and CPL_SIZE ignored while ENABLE or  3.3      ``cfg_locked``, ``cpl_base_busy``
 BUSY
 Accepted BASE or SIZE write restarts indexes   3.3      ``cpl_phase_restart``, ``ring_size_edges``,
 and phase                                               ``fetch_ring_ctrl``
-Producer index of the ring size or more        3.3      ``bad_db``, ``ring_size_edges``
+Producer index of the ring size or more        3.3      ``bad_db``, ``ring_size_edges``, ``reg_rules``
 ENABLE cleared: at most 16 descriptors, none   3.3      ``fetch_disable_bound``, ``fetch_err_disable``
 after ACTIVE reads clear
 Descriptors received before a move keep        3.3      ``fetch_ring_ctrl`` (the ring is moved while its
@@ -1525,7 +1582,7 @@ HARQ_STATE                                     5.4      ``dma_err_harq_wb*``, ``
 Interrupt causes, W1C and ``irq``              6        ``irq_*`` runs, interrupt reference
                                                         (``+irq_ref`` and ``stream_timer_*`` runs)
 Latency table and response pacing              6        Interrupt reference, ``irq_coal_edges``,
-                                                        ``status_busy``
+                                                        ``status_busy``, ``active_timing``
 Failed record write and its retry              6        ``cpl_write_error``, ``cpl_err_keep``,
                                                         ``cpl_err_inflight``, ``cpl_err_wrap``,
                                                         ``soak_cpl_err_race*``,
