@@ -5160,12 +5160,26 @@ module ptd_tb_tests
       expect_field(ring_reg(r, OFS_CONS), 32'h1, 32'hFFFF, "CONS after an ignored SIZE");
     end
 
+    // The same for CPL_SIZE, whose phase must run on from 0 after 26 records
+    u_drv.reg_write(R_CPL_SIZE, 32'h0);
+    u_drv.reg_write(R_CPL_SIZE, 32'h10);
+    expect_reg(R_CPL_SIZE, 32'h1, "CPL_SIZE after writes of 0 and 16");
+    expect_field(R_CPL_CONS, 32'(u_drv.cpl_cons), 32'hFFFF, "CPL_CONS after an ignored SIZE");
+    resume_rings();
+    ring_edge_rounds(2, 32'hE2_2000);
+    stop_rings();
+
     // Rings of 32,768 entries, run once round and on to EDGE_EXTRA
     total = (1 << RING_LOG2_MAX) + EDGE_EXTRA;
-    u_drv.setup_ring(0, DEC_RING, RING_LOG2_MAX);
-    u_drv.setup_ring(1, ENC_RING, RING_LOG2_MAX);
-    u_drv.setup_completion(CPL_RING, RING_LOG2_MAX);
+
+    // Base bits below the entry size are written as ones and read back as zero
+    u_drv.setup_ring(0, DEC_RING | 64'h7F, RING_LOG2_MAX);
+    u_drv.setup_ring(1, ENC_RING | 64'h7F, RING_LOG2_MAX);
+    u_drv.setup_completion(CPL_RING | 64'h1F, RING_LOG2_MAX);
     u_mem.mem.fill(CPL_RING, CPL_BYTES << RING_LOG2_MAX, 8'h00);
+    expect_reg(R_DEC_BASE_LO, DEC_RING[31:0], "DEC_BASE_LO written with bits 6:0 set");
+    expect_reg(R_ENC_BASE_LO, ENC_RING[31:0], "ENC_BASE_LO written with bits 6:0 set");
+    expect_reg(R_CPL_BASE_LO, CPL_RING[31:0], "CPL_BASE_LO written with bits 4:0 set");
     expect_reg(R_DEC_SIZE, 32'(RING_LOG2_MAX), "DEC_SIZE at its maximum");
     expect_reg(R_CPL_SIZE, 32'(RING_LOG2_MAX), "CPL_SIZE at its maximum");
     log_from = u_mem.ar_log.size();
