@@ -406,10 +406,38 @@ Runs                                Section  Rule and check
                                     4.1      32,768 entries for 32,792 jobs each. A producer
                                     4.3      index of the ring size sets BAD_DB and is ignored,
                                              and a SIZE of 0 or 16 keeps the size and the
-                                             indexes. After the wrap PROD, CONS and CPL_PROD
-                                             hold the expected indexes, every record has its
-                                             phase, and every slot is read exactly once in each
-                                             pass with no read across the ring end.
+                                             indexes. The same writes to CPL_SIZE keep the
+                                             phase, which the next two rounds check. The large
+                                             rings are placed with every base bit below the
+                                             entry size written as one, and those bits read
+                                             back as zero. After the wrap PROD, CONS and
+                                             CPL_PROD hold the expected indexes, every record
+                                             has its phase, and every slot is read exactly once
+                                             in each pass with no read across the ring end.
+``check_order`` and                 7        Every pair of field checks fails together on one
+``check_order_min``                          descriptor, with two variants of most checks, and
+                                             the record carries the code of the earlier one.
+                                             Checks that the encode ring skips are paired with
+                                             those it makes, and two skipped checks complete
+                                             OK. The build without options adds UNSUPPORTED
+                                             for table mode, HARQ and soft output. Statuses
+                                             come from the model.
+``check_limits`` and                7        K and OP at the top of their fields (8,184 and
+``check_limits_min``                         8,191, OP 15), WINDOWS 5, 6, 7, 10, 12 and 14, F1
+                                             and F2 above 4,095, QPP codes at the divisibility
+                                             limit (K = 4,096 with F2 = 2, K = 5,880 and
+                                             6,088), E where 20 K = 19 E holds exactly (K =
+                                             152 and 6,080) and one below, K0 of 32,767, every
+                                             SCALE byte at 17, and each address bit from 48 to
+                                             63 of every address a job uses, on both rings.
+``dma_err_edges`` and               5.4      Combining jobs fail on the second part of a split
+``dma_err_edges_min``               12       HARQ read, on the beat both parts share and on the
+                                             first part, at K = 6,144 and at K = 40 on one
+                                             window. Output writes fail after a completed
+                                             write-back with HARQ_STATE 1, and a combine of
+                                             zero LLRs then decodes the stored buffer. Inputs,
+                                             tables and outputs of one or two beats fail on
+                                             both rings, each job followed by a plain one.
 ``dma_err_resp_swap`` and           4.2      Every transfer fails with the response that
 ``dma_err_resp_swap_min``           5.4      ``dma_err_each_kind`` does not use, on the first
                                              or the last beat of its buffer, and descriptor
@@ -949,15 +977,18 @@ and ``late_burst_wr``                       first burst, one job at a time
 ``badparam``, ``fetch_err``,                Parameter, fetch and DMA errors of the
 ``fetch_err_burst``, ``dma_err_*``,         model cases
 ``corner_harq_wb_err``,
-``axi_free_harq_wb_err`` and
-``dec_stop_stats``
+``axi_free_harq_wb_err``,
+``dec_stop_stats``, ``check_order`` and
+``check_limits``
 ``job_errors_min``,                         The same kinds of failure on the build
 ``no_xfer_after_err_min``,                  without options, where every encode job
 ``badparam_reduced``, ``stream_mix_min``,   and every job that needs an option fails
 ``stream_faults_min``,                      its checks
 ``corner_stream_min``,
-``desc_noise_min`` and
-``dma_err_resp_swap_min``
+``desc_noise_min``,
+``dma_err_resp_swap_min``,
+``check_order_min``, ``check_limits_min``
+and ``dma_err_edges_min``
 ==========================================  ==========================================
 
 Two rules on disabled rings are checked on the port as well. The
@@ -1355,7 +1386,8 @@ Responses in order per ID                      2.4      Rule of the memory, chec
 CAPABILITY and removed options                 2.5      ``reg_reset``, every ``_min`` run (UNSUPPORTED
                                                         jobs, unused IDs), ``test-regs``
 Register map, reset values and access types    3.1      ``reg_reset``, ``reg_readonly``, ``test-regs``
-Fields of CAPABILITY, BASE and SIZE            3.2      ``test-regs``, ``ring_size_edges`` (SIZE 0 or 16)
+Fields of CAPABILITY, BASE and SIZE            3.2      ``test-regs``, ``ring_size_edges`` (SIZE 0 or 16,
+                                                        low base bits written as ones)
 STATUS.BUSY                                    3.2      ``status_busy``, interrupt reference (``+irq_ref``)
 BAD_DB and ACTIVE                              3.2      ``bad_db``, ``ring_size_edges``,
                                                         ``fetch_disable_bound``, ``fetch_ring_ctrl``
@@ -1409,11 +1441,12 @@ Descriptor fields, reserved bits ignored       5.1,     Model cases, ``desc_nois
 Completion record and its statistics           5.3      Model cases, ``dec_stop_stats``
 Status codes and DETAIL                        5.4      ``job_errors``, ``badparam``,
                                                         ``dma_err_each_kind``, ``dma_err_resp_swap``,
-                                                        ``table_err_bad_entry``
+                                                        ``dma_err_edges``, ``table_err_bad_entry``
 Transfers of a job start after the earlier     5.4      ``+check_job_xfers`` runs (section 1.6),
 ones succeed, pairs and their DETAIL                    ``dma_err_pair``, ``corner_table_read_*``
 HARQ_STATE                                     5.4      ``dma_err_harq_wb*``, ``harq_wb_fail_chain``,
-                                                        ``corner_harq_wb_err``
+                                                        ``corner_harq_wb_err``, ``dma_err_edges``
+                                                        (state 1 after a failed output write)
 Interrupt causes, W1C and ``irq``              6        ``irq_*`` runs, interrupt reference
                                                         (``+irq_ref`` and ``stream_timer_*`` runs)
 Latency table and response pacing              6        Interrupt reference, ``irq_coal_edges``,
@@ -1423,7 +1456,8 @@ Failed record write and its retry              6        ``cpl_write_error``, ``c
                                                         ``soak_cpl_err_race*``,
                                                         ``test_cpl_error_ahead`` of ``tb_jq``
 Field checks and their order                   7        ``param_checks``, ``desc_bounds``, ``badparam``,
-                                                        ``test-jq``
+                                                        ``check_order`` (every pair of checks),
+                                                        ``check_limits``, ``test-jq``
 LLRs, circular buffer, puncturing, shifts,     8.1 to   Model cases, ``soft_sat_shift``,
 combining and decoder input                    8.5      ``corner_rep_sat``, ``repetition_wrap``,
                                                         ``test-derm``
