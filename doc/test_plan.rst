@@ -430,6 +430,15 @@ Runs                                Section  Rule and check
                                              152 and 6,080) and one below, K0 of 32,767, every
                                              SCALE byte at 17, and each address bit from 48 to
                                              63 of every address a job uses, on both rings.
+``check_sweep``,                    7        At every legal K from 40 to 6,144, and with memory
+``check_sweep_min`` and                      3 and 2 on alternate sizes, F2 lacking the largest
+``check_sweep_enc``                          prime of K or the factor 2, F1 sharing a factor
+                                             with K, E at 20 K / 19 rounded up and at 5 K and
+                                             one step past each, K0 at Ncb - 1 and Ncb, WINDOWS
+                                             8 and K + 4. A descriptor that passes the check
+                                             under test fails a later one, so its code shows
+                                             which checks passed and no job moves data. The
+                                             encode ring runs the QPP, E and K0 rows.
 ``dma_err_edges`` and               5.4      Combining jobs fail on the second part of a split
 ``dma_err_edges_min``               12       HARQ read, on the beat both parts share and on the
                                              first part, at K = 6,144 and at K = 40 on one
@@ -1457,7 +1466,8 @@ Failed record write and its retry              6        ``cpl_write_error``, ``c
                                                         ``test_cpl_error_ahead`` of ``tb_jq``
 Field checks and their order                   7        ``param_checks``, ``desc_bounds``, ``badparam``,
                                                         ``check_order`` (every pair of checks),
-                                                        ``check_limits``, ``test-jq``
+                                                        ``check_limits``, ``check_sweep*`` (every
+                                                        legal K), ``test-jq``
 LLRs, circular buffer, puncturing, shifts,     8.1 to   Model cases, ``soft_sat_shift``,
 combining and decoder input                    8.5      ``corner_rep_sat``, ``repetition_wrap``,
                                                         ``test-derm``
