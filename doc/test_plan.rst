@@ -447,6 +447,9 @@ Runs                                Section  Rule and check
                                              zero LLRs then decodes the stored buffer. Inputs,
                                              tables and outputs of one or two beats fail on
                                              both rings, each job followed by a plain one.
+                                             ``axi_free_dma_err_edges`` and its ``_min`` twin
+                                             repeat both with the widest memory freedom of
+                                             section 1.3.
 ``dma_err_resp_swap`` and           4.2      Every transfer fails with the response that
 ``dma_err_resp_swap_min``           5.4      ``dma_err_each_kind`` does not use, on the first
                                              or the last beat of its buffer, and descriptor
@@ -987,8 +990,9 @@ and ``late_burst_wr``                       first burst, one job at a time
 ``fetch_err_burst``, ``dma_err_*``,         model cases
 ``corner_harq_wb_err``,
 ``axi_free_harq_wb_err``,
-``dec_stop_stats``, ``check_order`` and
-``check_limits``
+``dec_stop_stats``, ``check_order``,
+``check_limits`` and
+``axi_free_dma_err_edges``
 ``job_errors_min``,                         The same kinds of failure on the build
 ``no_xfer_after_err_min``,                  without options, where every encode job
 ``badparam_reduced``, ``stream_mix_min``,   and every job that needs an option fails
@@ -996,8 +1000,9 @@ and ``late_burst_wr``                       first burst, one job at a time
 ``corner_stream_min``,
 ``desc_noise_min``,
 ``dma_err_resp_swap_min``,
-``check_order_min``, ``check_limits_min``
-and ``dma_err_edges_min``
+``check_order_min``, ``check_limits_min``,
+``dma_err_edges_min`` and
+``axi_free_dma_err_edges_min``
 ==========================================  ==========================================
 
 Two rules on disabled rings are checked on the port as well. The
