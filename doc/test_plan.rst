@@ -447,6 +447,9 @@ Runs                                Section  Rule and check
                                              zero LLRs then decodes the stored buffer. Inputs,
                                              tables and outputs of one or two beats fail on
                                              both rings, each job followed by a plain one.
+                                             Descriptors that fail a field check or need an
+                                             option complete FETCH_ERR with tag zero when a
+                                             beat of theirs fails.
                                              ``axi_free_dma_err_edges`` and its ``_min`` twin
                                              repeat both with the widest memory freedom of
                                              section 1.3.
