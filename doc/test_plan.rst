@@ -446,7 +446,8 @@ Runs                                Section  Rule and check
                                              write-back with HARQ_STATE 1, and a combine of
                                              zero LLRs then decodes the stored buffer. Inputs,
                                              tables and outputs of one or two beats fail on
-                                             both rings, each job followed by a plain one.
+                                             both rings, each job followed by a plain one, or
+                                             by a table-mode job after a failed or bad table.
                                              Descriptors that fail a field check or need an
                                              option complete FETCH_ERR with tag zero when a
                                              beat of theirs fails.
