@@ -3,29 +3,13 @@
 # gen_check_cases.py : parameter check cases for the top-level runs
 # =============================================================================
 
-import argparse
-import json
-import os
+from gen_seq_cases import write_cases
 
 WRITTEN_BY = "Written by dv/model/gen_check_cases.py; edit the generator, not this file."
-CASE_DIR   = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 MINIMAL_BUILD = {"encoder": False, "harq": False, "table": False, "soft_out": False}
 DEFAULTS      = {"half_limit": 2, "soft_out": 0}
 MEMORY_2      = {"memory": 2, "poly_fb": "0x7", "poly_ff": "0x5"}
-
-
-def write_case(folder, head, jobs):
-    # one job per line, like the hand-written cases
-    head = dict(head, notes=[WRITTEN_BY] + head["notes"])
-    text = "{\n"
-    for key, value in head.items():
-        text += f'  "{key}": {json.dumps(value)},\n'
-    text += '  "jobs": [\n'
-    text += ",\n".join("    " + json.dumps(job) for job in jobs)
-    text += "\n  ]\n}\n"
-    with open(os.path.join(folder, f"{head['name']}.json"), "w") as file:
-        file.write(text)
 
 
 # =============================================================================
@@ -255,12 +239,7 @@ def cases():
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the parameter check cases (check_*.json).")
-    parser.add_argument("folder", nargs="?", default=os.path.normpath(CASE_DIR), help="output folder (dv/tests/cases)")
-    args = parser.parse_args()
-    os.makedirs(args.folder, exist_ok=True)
-    for head, jobs in cases():
-        write_case(args.folder, head, jobs)
+    write_cases("Write the parameter check cases (check_*.json).", cases, WRITTEN_BY)
 
 
 if __name__ == "__main__":

@@ -9,6 +9,8 @@ import os
 import random
 from math import gcd
 
+from ptd_model.qpp import radical
+
 WRITTEN_BY = "Written by dv/model/gen_seq_cases.py; edit the generator, not this file."
 CASE_DIR   = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
@@ -27,9 +29,9 @@ GAP_RATE = {"e": 180, "k0": 99, "punct_period": 3, "punct_mask": "0x5"}
 MINIMAL_BUILD = {"encoder": False, "harq": False, "table": False, "soft_out": False}
 
 
-def write_case(folder, head, jobs):
+def write_case(folder, head, jobs, written_by=WRITTEN_BY):
     # one job per line, like the hand-written cases
-    head = dict(head, notes=[WRITTEN_BY] + head["notes"])
+    head = dict(head, notes=[written_by] + head["notes"])
     text = "{\n"
     for key, value in head.items():
         text += f'  "{key}": {json.dumps(value)},\n'
@@ -38,17 +40,6 @@ def write_case(folder, head, jobs):
     text += "\n  ]\n}\n"
     with open(os.path.join(folder, f"{head['name']}.json"), "w") as file:
         file.write(text)
-
-
-def radical(k):
-    result, rest, prime = 1, k, 2
-    while prime * prime <= rest:
-        if rest % prime == 0:
-            result *= prime
-            while rest % prime == 0:
-                rest //= prime
-        prime += 1
-    return result * rest if rest > 1 else result
 
 
 def qpp_pick(rng, k, f1_below=400, f2_multiples=60):
@@ -636,13 +627,17 @@ def cases():
     yield draw_blocks("seq_draw_0022", "seqdraw_0022")
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Write the job sequence cases (seq_*.json).")
+def write_cases(description, generate, written_by=WRITTEN_BY):
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("folder", nargs="?", default=os.path.normpath(CASE_DIR), help="output folder (dv/tests/cases)")
     args = parser.parse_args()
     os.makedirs(args.folder, exist_ok=True)
-    for head, jobs in cases():
-        write_case(args.folder, head, jobs)
+    for head, jobs in generate():
+        write_case(args.folder, head, jobs, written_by)
+
+
+def main():
+    write_cases("Write the job sequence cases (seq_*.json).", cases)
 
 
 if __name__ == "__main__":
