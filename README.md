@@ -302,42 +302,43 @@ ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, la
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
 * Layout sign-off at WC and BC under the port budgets is missing for many
-  pieces (table in the Layout section). Twelve pieces pass on this release
-  under the sign-off of every path group: the SISO engine (setup +117.3 ps
-  at WC), the CSR, the output writer, the iteration control, the
+  pieces (table in the Layout section). Thirteen pieces pass on this
+  release under the sign-off of every path group: the SISO engine (setup
+  +117.3 ps at WC), the CSR, the output writer, the iteration control, the
   default-build AGU without its table RAM, one channel row buffer, the derm
   body (setup +2.9 ps at WC, after its `r_done` path got 0.20 of the
   period), the derm expansion (setup +24.2 ps at WC, after it took its
-  punctured lanes and `r_done` from flops), the DMA body and write clients,
-  and the encoder core and seen map. The extrinsic sub-banks fail after two
-  attempts. Without a hold margin (kept, tree 06f9f8c) they meet setup at WC
-  by 1.5 ps and fail hold at WC by 13.1 ps on write data inputs that reach
-  the 50 ps hold time of the macro pins through one buffer. With a hold
-  margin of 30 ps (`make -C syn pnr` on tree b8f674f, not kept) hold passed
-  (+29.3 ps at WC) but setup failed at WC by 62.2 ps, because hold buffers
-  went onto the read-row path to `banks_rd_entry`, which leaves at 0.25 of
-  the period. The derm write-back fails setup at WC by 35.0 ps on a layout
-  of aebcd97; its fix, which drives the write data port from registers, is
-  not laid out. The permutation network, the job queue, the table RAM, the
-  channel store, the extrinsic output sets, the DMA read clients, the
-  encoder body and output, the derm byte window, the boundary-metric pool
-  and the rest of the array have not been laid out under these budgets. The
-  rest of the array has 6,009 ports on about 3,200 um2 of cells, so its pin
-  placement is the main risk of its layout. `syn/cut.tcl` used to drop the
-  reset port of every cut sub-unit, so the engines' reset gate
-  (`ARRAY_CLEAR`) had no load in the array piece. A cut sub-unit now keeps a
-  gated reset as a port, and the engine takes it at an arrival of 0.35.
+  punctured lanes and `r_done` from flops), the derm write-back (setup
+  +28.8 ps at WC, after it drove its write data port from registers), the
+  DMA body and write clients, and the encoder core and seen map. The
+  extrinsic sub-banks fail after two attempts. Without a hold margin (kept,
+  tree 06f9f8c) they meet setup at WC by 1.5 ps and fail hold at WC by
+  13.1 ps on write data inputs that reach the 50 ps hold time of the macro
+  pins through one buffer. With a hold margin of 30 ps (`make -C syn pnr` on
+  tree b8f674f, not kept) hold passed (+29.3 ps at WC) but setup failed at
+  WC by 62.2 ps, because hold buffers went onto the read-row path to
+  `banks_rd_entry`, which leaves at 0.25 of the period. The permutation
+  network, the job queue, the table RAM, the channel store, the extrinsic
+  output sets, the DMA read clients, the encoder body and output, the derm
+  byte window, the boundary-metric pool and the rest of the array have not
+  been laid out under these budgets. The rest of the array has 6,009 ports
+  on about 3,200 um2 of cells, so its pin placement is the main risk of its
+  layout. `syn/cut.tcl` used to drop the reset port of every cut sub-unit,
+  so the engines' reset gate (`ARRAY_CLEAR`) had no load in the array
+  piece. A cut sub-unit now keeps a gated reset as a port, and the engine
+  takes it at an arrival of 0.35.
 * The sign-off times the ports against the midpoint of the routed tree,
   while hold repair in the flow used the tree of clock-tree synthesis, which
   was 40 to 120 ps later. Judged against the tree of clock-tree synthesis,
   nine layouts fail hold at BC on an output. Judged against the routed
   tree, the margin moves to the inputs at WC instead, where the extrinsic
   sub-banks fail by 13.1 ps. Several passing pieces keep less than 15 ps of
-  hold (the CSR 0.0 ps on a pass-through port, the output writer 5.2 ps,
-  the encoder core 10.0 ps, the iteration control 12.3 ps, the DMA write
-  clients 13.6 ps), and the output writer and the derm body less than 5 ps
-  of setup at WC (4.8 and 2.9 ps). The flow does not yet take the virtual clock from the
-  routed tree before its last repair.
+  hold (the CSR 0.0 ps on a pass-through port, the derm write-back 4.6 ps,
+  the output writer 5.2 ps, the encoder core 10.0 ps, the iteration control
+  12.3 ps, the DMA write clients 13.6 ps), and the output writer and the
+  derm body less than 5 ps of setup at WC (4.8 and 2.9 ps). The flow does
+  not yet take the virtual clock from the routed tree before its last
+  repair.
 * Synthesis under the port budgets found boundaries that did not add up.
   The HARQ write-back drove its data valid from the sum of Ncb and the bytes
   sent, so the write clients had 0.20 of the period left for their ready
