@@ -74,14 +74,15 @@ The design and its verification are described in the documents below.
 
 The test command is `make -j4 ci`. `.ci/run` installs the missing Debian
 tools and NumPy, fails if slang, SymbiYosys, eqy or the Verible formatter is
-missing, and then runs the test command. On a clean clone of commit c6a33f0
-with an empty HOME, `.ci/run` passed in 4,809 s on an 8-core, 24 GB machine
-beside a layout run, above the half hour that CI aims at. 295 of the 296
+missing, and then runs the test command. On a clean clone of commit e71d011
+with an empty HOME, `.ci/run` passed in 2,959 s on an 8-core, 24 GB machine
+beside a layout run, above the half hour that CI aims at. 367 of the 368
 top-level runs pass, and the one listed failure fails with its text. Line
-coverage was 951 of 966 (98.45 %), branch coverage 1,758 of 1,778
-(98.88 %), 89 of 89 cover points, and `make mutants` closed all 46 rows in
-1,055 s at four jobs. Later commits change only kept layout reports and
-documents.
+coverage was 952 of 966 (98.55 %), branch coverage 1,759 of 1,778
+(98.93 %), 89 of 89 cover points, and `make mutants` closed all 46 rows in
+382 s at four jobs. Later commits change only kept layout reports,
+documents and the two case generators of `dv/model`, which still write the
+same case files.
 
 The targets of `make ci` are listed below.
 
@@ -141,7 +142,7 @@ section number without a document refers to the interface specification.
 | Descriptors of a ring read after the write that clears ENABLE, two 8-descriptor reads held at the AR channel | 16, none after ACTIVE reads clear, both builds | at most 16 (section 3.3) | `make test-top` (`fetch_disable_bound*`) |
 | Descriptors CONS runs ahead of the records of its ring behind a full completion ring of 4 entries, decode and encode ring | 23 and 43 on the default build, 24 and 18 on the build without options | at most 25 and 44, 20 for the encode ring without the encoder (section 4.3) | `make test-top` (`cpl_full_cons*`) |
 | Accuracy, K = 6,144, rate 1/3, 6 iterations, 8 windows, scale 8 to 14 ramp, gain 6: gap to float log-MAP at FER 1e-2 | 0.282 +/- 0.005 dB, gap + 2 sd 0.291 dB (fixed 0.823 dB, float 0.541 dB, 10,000 frames at each of four points per curve, bootstrap sd) | <= 0.3 dB with gap + 2 sd | `make accuracy` (42 min on 2 processes) |
-| Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit c6a33f0 with 296 top-level runs | 98.45 % of lines (951 of 966 points), 98.88 % of branches (1,758 of 1,778), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
+| Line, branch and cover-point coverage of `rtl/*.sv`, `.ci/run` on commit e71d011 with 368 top-level runs | 98.55 % of lines (952 of 966 points), 98.93 % of branches (1,759 of 1,778), 89 of 89 cover points, no exclusions | 90 %, 90 %, every point | `make coverage` (in `make ci`) |
 | QPP generator is a conflict-free permutation, K <= 64 | proven, bounded, depth 49 to 78, 14 configurations | proof | `make formal` |
 | Job queue, fetch to job tokens: reads stay between CONS and PROD, tokens leave in ring order once each with their descriptor's status and tag, or FETCH_ERR after a failed beat; free environment | proven, unbounded (k-induction, smtbmc with Yices, closes at depth 3, 32 invariants) on rings of 2 (32 s, 9 s alone) and on rings of 2 and 4 (52 s, 13 s alone) | proof | `make formal` |
 | Job queue, completion records: passed in take order with ring, index, tag, status and phase, only after an OKAY write, never into unconsumed slots; free environment with write errors | proven, unbounded (abc pdr) on rings of 2 with the completion writer's jobs-ahead input free; bounded depth 25 on rings of 4 with it held high, as in a long stream | proof | `make formal` |
@@ -302,15 +303,15 @@ ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, la
   been run again from the start with it. Neither netlist test has run on the
   netlist of the AGU table change.
 * Layout sign-off at WC and BC under the port budgets is missing for many
-  pieces (table in the Layout section). Thirteen pieces pass on this
+  pieces (table in the Layout section). Fourteen pieces pass on this
   release under the sign-off of every path group: the SISO engine (setup
   +117.3 ps at WC), the CSR, the output writer, the iteration control, the
   default-build AGU without its table RAM, one channel row buffer, the derm
   body (setup +2.9 ps at WC, after its `r_done` path got 0.20 of the
   period), the derm expansion (setup +24.2 ps at WC, after it took its
-  punctured lanes and `r_done` from flops), the derm write-back (setup
-  +28.8 ps at WC, after it drove its write data port from registers), the
-  DMA body and write clients, and the encoder core and seen map. The
+  punctured lanes and `r_done` from flops), the derm byte window, the derm
+  write-back (setup +28.8 ps at WC, after it drove its write data port from
+  registers), the DMA body and write clients, and the encoder core and seen map. The
   extrinsic sub-banks fail after two attempts. Without a hold margin (kept,
   tree 06f9f8c) they meet setup at WC by 1.5 ps and fail hold at WC by
   13.1 ps on write data inputs that reach the 50 ps hold time of the macro
@@ -319,9 +320,9 @@ ptd_enc_output_flat       FAIL signoff/ptd_enc_output_flat/signoff.rpt: nets, la
   WC by 62.2 ps, because hold buffers went onto the read-row path to
   `banks_rd_entry`, which leaves at 0.25 of the period. The permutation
   network, the job queue, the table RAM, the channel store, the extrinsic
-  output sets, the DMA read clients, the encoder body and output, the derm
-  byte window, the boundary-metric pool and the rest of the array have not
-  been laid out under these budgets. The rest of the array has 6,009 ports
+  output sets, the DMA read clients, the encoder body and output, the
+  boundary-metric pool and the rest of the array have not been laid out
+  under these budgets. The rest of the array has 6,009 ports
   on about 3,200 um2 of cells, so its pin placement is the main risk of its
   layout. `syn/cut.tcl` used to drop the reset port of every cut sub-unit,
   so the engines' reset gate (`ARRAY_CLEAR`) had no load in the array
