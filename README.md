@@ -198,7 +198,7 @@ tree, port delays or sign-off, and its figures are not sign-off of this
 release.
 
 ```
-release 240b504
+release f8ff6c5
 unit                         cells      nets    routed       drc  setup WC   hold WC  setup BC   hold BC      tree      h:mm   peak GB
 ptd_siso_engine              55654     54990     54990         0     117.3      20.4     455.2      43.0   4073280      1:53      18.0  pass same
 ptd_perm_net_flat         FAIL signoff/ptd_perm_net_flat/signoff.rpt: nets, latency or slack lines missing
@@ -215,7 +215,7 @@ ptd_csr_flat                  2795      3186      3186         0     159.6      
 ptd_output_flat               8776     12206     12206         0       4.8      22.3     122.6       5.2   06f9f8c      0:31       4.5  pass eq c6a33f0
 ptd_agu_body_flat            21337     25681     25681         0      24.0      27.8     130.5      21.0   aebcd97      1:16       8.1  pass eq c6a33f0
 ptd_derm_body_flat           19223     24448     24448         0       2.9      15.3     128.1      20.6   3972cfe      0:55       8.2  pass eq f7ed4a9
-ptd_derm_bytes_flat       FAIL signoff/ptd_derm_bytes_flat/signoff.rpt: nets, latency or slack lines missing
+ptd_derm_bytes_flat          14983     14874     14874         0      62.4      26.4     388.4      11.0   4073280      0:17       6.4  pass same
 ptd_derm_expand_flat         29302     29155     29155         0      24.2      22.4     386.9      19.4   4073280      1:21      10.0  pass same
 ptd_derm_wb_flat             30000     30267     30267         0      28.8       9.7     193.1       4.6   4073280      0:48      10.9  pass same
 ptd_dma_body_flat            28287     34141     34141         0     114.4      16.4     356.2      23.9   aebcd97      1:22      11.0  pass eq c6a33f0
